@@ -1,0 +1,14 @@
+// Control to every unit: link state, active mode, timers and the classification table
+interface ptm_ctrl_if;
+  import ptm_pkg::*;
+
+  // state is LINK_RESET until the physical layer has reported Reset after our own reset,
+  // a cleared link enable or a LinkError; units flush while it is LINK_RESET.
+  ptm_link_e                    state;
+  logic                         mode_lo;
+  ptm_cfg_t                     cfg;
+  ptm_cls_row_t [CLS_ROWS-1:0]  cls;
+
+  modport ctrl(output state, mode_lo, cfg, cls);
+  modport unit(input state, mode_lo, cfg, cls);
+endinterface
