@@ -50,7 +50,7 @@ module ptm_adapter
   ptm_event_if events ();
   ptm_ingress_if ingress ();
   ptm_txbeat_if txbeat ();
-  ptm_pick_if pick ();
+  ptm_pick_if dllp_pick ();
   ptm_ack_if ack ();
   ptm_rxflit_if rxflit ();
 
@@ -72,7 +72,7 @@ module ptm_adapter
       .rst_n            (rst_n),
       .ctrl             (ctrl_bus.unit),
       .ev               (events.dllp_tx_src),
-      .pick             (pick.store),
+      .pick             (dllp_pick.store),
       .fdi_lp_dllp_valid(fdi_lp_dllp_valid),
       .fdi_lp_dllp      (fdi_lp_dllp),
       .fdi_lp_dllp_ofc  (fdi_lp_dllp_ofc),
@@ -87,7 +87,7 @@ module ptm_adapter
       .in     (ingress.dst),
       .out    (txbeat.src),
       .ack    (ack.tx),
-      .waiting(pick.waiting)
+      .waiting(dllp_pick.waiting)
   );
 
   ptm_rdi_tx u_rdi_tx (
@@ -96,7 +96,7 @@ module ptm_adapter
       .ctrl        (ctrl_bus.unit),
       .ev          (events.rdi_tx_src),
       .in          (txbeat.dst),
-      .pick        (pick.picker),
+      .pick        (dllp_pick.picker),
       .rdi_lp_valid(rdi_lp_valid),
       .rdi_lp_data (rdi_lp_data),
       .rdi_pl_trdy (rdi_pl_trdy)

@@ -51,9 +51,10 @@ package ptm_crc_pkg;
     return acc;
   endfunction
 
+  // beat 1 is passed without its CRC bytes
   function automatic logic [31:0] ptm_crc_flit(input logic [{beat0 - 1}:0] beat0,
-                                               input logic [{beat0 - 1}:0] beat1);
-    return CRC_ZERO_BODY ^ ptm_crc_beat0(beat0) ^ ptm_crc_beat1(beat1[{beat1 - 1}:0]);
+                                               input logic [{beat1 - 1}:0] beat1);
+    return CRC_ZERO_BODY ^ ptm_crc_beat0(beat0) ^ ptm_crc_beat1(beat1);
   endfunction
 
 endpackage

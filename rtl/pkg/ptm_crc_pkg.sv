@@ -362,9 +362,10 @@ package ptm_crc_pkg;
     return acc;
   endfunction
 
+  // beat 1 is passed without its CRC bytes
   function automatic logic [31:0] ptm_crc_flit(input logic [1023:0] beat0,
-                                               input logic [1023:0] beat1);
-    return CRC_ZERO_BODY ^ ptm_crc_beat0(beat0) ^ ptm_crc_beat1(beat1[991:0]);
+                                               input logic [991:0] beat1);
+    return CRC_ZERO_BODY ^ ptm_crc_beat0(beat0) ^ ptm_crc_beat1(beat1);
   endfunction
 
 endpackage

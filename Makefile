@@ -1,0 +1,50 @@
+# Patmos-D2D build: lint, tests, synthesis lint, protocol models, proofs, synthesis, mutants
+SHELL := /bin/bash
+include tools/flow.mk
+
+BUILD ?= build
+TEST ?=
+SEED ?= 1
+BER ?=
+RTT ?=
+JOBS ?= $(shell nproc)
+export BUILD TEST SEED BER RTT JOBS
+
+RTL_F := rtl/ptm_adapter.f
+CHECK_F := rtl/ptm_checkers.f
+REF_LIB := $(BUILD)/ptm_ref.so
+REF_SRC := $(wildcard dv/model/*.c)
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+.PHONY: all lint test elab model formal synth mutants clean
+
+all: lint test elab
+
+$(REF_LIB): $(REF_SRC) $(wildcard dv/model/*.h) sw/ptm_regs.h
+	@mkdir -p $(BUILD)
+	gcc -O2 -fPIC -shared -Isw -Idv/model $(REF_SRC) -o $@ -lz
+
+lint:
+	@set -e; for width in 16 32; do \
+	  echo "lint DLLP_W=$$width"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module ptm_adapter -GDLLP_W=$$width -f $(RTL_F); \
+	  slang --quiet --top ptm_adapter -G DLLP_W=$$width -f $(RTL_F); \
+	done
+
+test: $(REF_LIB)
+	REF_LIB=$(REF_LIB) dv/run_tests.sh
+
+elab:
+	$(ELAB_RUN) ptm_adapter $(RTL_F)
+
+model:
+	model/run.sh
+
+formal:
+	sby -f -d $(BUILD)/formal/retry formal/retry/retry.sby
+
+mutants: $(REF_LIB)
+	REF_LIB=$(REF_LIB) dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)
