@@ -1,0 +1,52 @@
+// Single-port RAM wrapper: behavioral array, or ASAP7 macros for the 64 x 1024 bank
+module ptm_ram_1rw #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 1024
+) (
+    input  logic                     clk,
+    input  logic                     en,
+    input  logic                     we,
+    input  logic [$clog2(DEPTH)-1:0] addr,
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
+);
+
+`ifdef PTM_SRAM_MACRO
+  localparam bit USE_MACRO = (DEPTH == 64) && (WIDTH == 1024);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  localparam int MACRO_W = 256;
+  localparam int MACROS = WIDTH / MACRO_W;
+
+  if (USE_MACRO) begin : g_macro
+
+    // four macros side by side, one quarter of the word each
+    for (genvar m = 0; m < MACROS; m++) begin : g_slice
+      fakeram7_64x256 u_ram (
+          .clk    (clk),
+          .ce_in  (en),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata[m*MACRO_W+:MACRO_W]),
+          .rd_out (rdata[m*MACRO_W+:MACRO_W])
+      );
+    end
+
+  end else begin : g_array
+
+    logic [WIDTH-1:0] storage[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en && we) storage[addr] <= wdata;
+    end
+
+    // read data holds until the next read, as the macro does
+    always_ff @(posedge clk) begin
+      if (en && !we) rdata <= storage[addr];
+    end
+
+  end
+
+endmodule
