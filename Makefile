@@ -35,7 +35,10 @@ test: $(REF_LIB)
 	REF_LIB=$(REF_LIB) dv/run_tests.sh
 
 elab:
-	$(ELAB_RUN) ptm_adapter $(RTL_F)
+	@set -e; for width in 16 32; do \
+	  echo "elab DLLP_W=$$width"; \
+	  $(ELAB_RUN) ptm_adapter $(RTL_F) DLLP_W=$$width; \
+	done
 
 model:
 	model/run.sh

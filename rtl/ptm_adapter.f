@@ -11,6 +11,7 @@ rtl/lib/ptm_ram_1rw.sv
 rtl/lib/ptm_fifo.sv
 rtl/lib/ptm_dllp_classify.sv
 rtl/core/ptm_fdi_tx.sv
+rtl/core/ptm_dllp_slots.sv
 rtl/core/ptm_dllp_tx.sv
 rtl/core/ptm_retry.sv
 rtl/core/ptm_rdi_tx.sv

@@ -17,7 +17,6 @@ package ptm_pkg;
 
   // byte positions in the flit
   localparam int HDR_BYTE = 0;
-  localparam int PROTO_BYTE = 1;
   localparam int SEQ_BYTE = 2;
   localparam int ACK_BYTE = 3;
   localparam int LO_MARKER_BYTE = 244;
