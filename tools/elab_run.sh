@@ -3,7 +3,10 @@
 set -euo pipefail
 
 top=$1
-shift
-for list in "$@"; do
-  gatesyn lint --top "$top" --rules chip --no-latches -f "$list"
+list=$2
+shift 2
+params=()
+for setting in "$@"; do
+  params+=(-G "$setting")
 done
+gatesyn lint --top "$top" --rules chip --no-latches "${params[@]}" -f "$list"
