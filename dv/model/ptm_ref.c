@@ -1,0 +1,652 @@
+/* Reference model of the Patmos-D2D link, one handle per direction */
+#include "ptm_ref.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "ptm_regs.h"
+
+/* A newer DLLP accepted this many cycles before a flit starts must win the pick over an older one. */
+#define PTM_REF_PICK_SLACK 4
+
+typedef struct {
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  int dlp_fixed;
+  int lo_marker;
+  int marker;
+} ptm_ref_flit_t;
+
+typedef struct {
+  ptm_ref_flit_t *flits;
+  int64_t count;
+  int64_t capacity;
+  int mode_lo;
+  int64_t wire_new;
+  int64_t wire_last;
+  int64_t delivered;
+} ptm_ref_session_t;
+
+typedef struct {
+  uint32_t value;
+  int ofc;
+  int replace;
+  int64_t accept_cycle;
+  int64_t wire_start;
+  int64_t flits;
+  int wire;
+  int arrived;
+  int delivered;
+} ptm_ref_entry_t;
+
+typedef struct {
+  ptm_ref_entry_t *entries;
+  int64_t count;
+  int64_t capacity;
+  int64_t last_wire;
+  int64_t last_delivered;
+} ptm_ref_slot_t;
+
+struct ptm_ref {
+  char name[32];
+  uint32_t rows[PTM_REF_ROWS];
+  int mode_pending;
+  int64_t cycle;
+
+  ptm_ref_session_t *sessions;
+  int session_count;
+  int tx_session;
+  int rx_session;
+
+  ptm_ref_slot_t slots[PTM_REF_SLOTS];
+
+  int64_t *starts;
+  int64_t start_count;
+  int64_t start_capacity;
+
+  int64_t stats[PTM_REF_STAT_NUM];
+  int64_t latency[PTM_REF_LAT_BINS];
+  char message[600];
+};
+
+/* helpers */
+
+static int fail(ptm_ref_t *ref, const char *format, ...) {
+  va_list args;
+  int used = snprintf(ref->message, sizeof ref->message, "%s: ", ref->name);
+  va_start(args, format);
+  vsnprintf(ref->message + used, sizeof ref->message - used, format, args);
+  va_end(args);
+  return PTM_REF_FAIL;
+}
+
+static void *grow(void *items, int64_t *capacity, int64_t needed, size_t size) {
+  if (needed <= *capacity) return items;
+  int64_t next = *capacity ? *capacity : 64;
+  while (next < needed) next *= 2;
+  void *bigger = realloc(items, (size_t)next * size);
+  if (!bigger) {
+    fprintf(stderr, "ptm_ref: out of memory\n");
+    exit(2);
+  }
+  memset((char *)bigger + (size_t)*capacity * size, 0, (size_t)(next - *capacity) * size);
+  *capacity = next;
+  return bigger;
+}
+
+static void unpack(const ptm_ref_word_t *words, uint8_t *bytes) {
+  for (int i = 0; i < PTM_REF_FLIT_BYTES; i++) bytes[i] = (uint8_t)(words[i / 4] >> (8 * (i % 4)));
+}
+
+static void pack(const uint8_t *bytes, ptm_ref_word_t *words) {
+  for (int w = 0; w < PTM_REF_WORDS; w++)
+    words[w] = (uint32_t)bytes[4 * w] | (uint32_t)bytes[4 * w + 1] << 8 |
+               (uint32_t)bytes[4 * w + 2] << 16 | (uint32_t)bytes[4 * w + 3] << 24;
+}
+
+static uint32_t le32(const uint8_t *bytes) {
+  return (uint32_t)bytes[0] | (uint32_t)bytes[1] << 8 | (uint32_t)bytes[2] << 16 |
+         (uint32_t)bytes[3] << 24;
+}
+
+static ptm_ref_session_t *session(ptm_ref_t *ref, int id) {
+  if (id < 0) return NULL;
+  if (id >= ref->session_count) {
+    ptm_ref_session_t *more =
+        (ptm_ref_session_t *)realloc(ref->sessions, (size_t)(id + 1) * sizeof *more);
+    if (!more) exit(2);
+    memset(more + ref->session_count, 0, (size_t)(id + 1 - ref->session_count) * sizeof *more);
+    for (int i = ref->session_count; i <= id; i++) {
+      more[i].wire_last = -1;
+      more[i].mode_lo = -1;
+    }
+    ref->sessions = more;
+    ref->session_count = id + 1;
+  }
+  return &ref->sessions[id];
+}
+
+/* CRC-32 */
+
+uint32_t ptm_ref_crc_bitwise(const uint8_t *data, int length) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (int i = 0; i < length; i++) {
+    crc ^= data[i];
+    for (int bit = 0; bit < 8; bit++) crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1u)));
+  }
+  return ~crc;
+}
+
+static uint32_t zlib_crc(const uint8_t *data, int length) {
+  return (uint32_t)crc32(crc32(0L, Z_NULL, 0), data, (uInt)length);
+}
+
+uint32_t ptm_ref_crc(const ptm_ref_word_t *flit, int length) {
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  unpack(flit, bytes);
+  if (length > PTM_REF_FLIT_BYTES) length = PTM_REF_FLIT_BYTES;
+  return zlib_crc(bytes, length);
+}
+
+static int crc_ok(const uint8_t *bytes) {
+  return zlib_crc(bytes, PTM_REF_CRC_BYTES) == le32(bytes + PTM_REF_CRC_BYTES);
+}
+
+int ptm_ref_crc_ok(const ptm_ref_word_t *flit) {
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  unpack(flit, bytes);
+  return crc_ok(bytes);
+}
+
+static uint64_t next_random(uint64_t *state) {
+  *state ^= *state << 13;
+  *state ^= *state >> 7;
+  *state ^= *state << 17;
+  return *state;
+}
+
+static int crc_compare(const uint8_t *data, int length, const char *what) {
+  uint32_t ours = ptm_ref_crc_bitwise(data, length);
+  uint32_t theirs = zlib_crc(data, length);
+  if (ours == theirs) return 0;
+  printf("ptm_ref: CRC of %s (%d bytes) is %08x, zlib gives %08x\n", what, length, ours, theirs);
+  return 1;
+}
+
+int ptm_ref_crc_selftest(int seed) {
+  uint8_t buffer[PTM_REF_FLIT_BYTES + 64];
+  uint64_t state = 0x9E3779B97F4A7C15ull ^ (uint64_t)(uint32_t)seed;
+  int errors = 0;
+
+  /* check value of the standard */
+  if (ptm_ref_crc_bitwise((const uint8_t *)"123456789", 9) != 0xCBF43926u) {
+    printf("ptm_ref: CRC of \"123456789\" is not cbf43926\n");
+    errors++;
+  }
+
+  /* random buffers of random length */
+  for (int run = 0; run < 2000; run++) {
+    int length = (int)(next_random(&state) % sizeof buffer);
+    for (int i = 0; i < length; i++) buffer[i] = (uint8_t)next_random(&state);
+    errors += crc_compare(buffer, length, "a random buffer");
+  }
+
+  /* fixed patterns over the flit body */
+  memset(buffer, 0, PTM_REF_CRC_BYTES);
+  errors += crc_compare(buffer, PTM_REF_CRC_BYTES, "all zeros");
+  memset(buffer, 0xFF, PTM_REF_CRC_BYTES);
+  errors += crc_compare(buffer, PTM_REF_CRC_BYTES, "all ones");
+  for (int bit = 0; bit < 8 * PTM_REF_CRC_BYTES; bit++) {
+    memset(buffer, 0, PTM_REF_CRC_BYTES);
+    buffer[bit / 8] = (uint8_t)(1u << (bit % 8));
+    errors += crc_compare(buffer, PTM_REF_CRC_BYTES, "a single set bit");
+    memset(buffer, 0xFF, PTM_REF_CRC_BYTES);
+    buffer[bit / 8] ^= (uint8_t)(1u << (bit % 8));
+    errors += crc_compare(buffer, PTM_REF_CRC_BYTES, "a single clear bit");
+  }
+  for (int i = 0; i < PTM_REF_CRC_BYTES; i++) buffer[i] = (uint8_t)i;
+  errors += crc_compare(buffer, PTM_REF_CRC_BYTES, "a counting flit body");
+  return errors;
+}
+
+/* configuration */
+
+void *ptm_ref_new(const char *name) {
+  ptm_ref_t *ref = (ptm_ref_t *)calloc(1, sizeof *ref);
+  if (!ref) exit(2);
+  snprintf(ref->name, sizeof ref->name, "%s", name);
+  ref->tx_session = -1;
+  ref->rx_session = -1;
+  for (int s = 0; s < PTM_REF_SLOTS; s++) {
+    ref->slots[s].last_wire = -1;
+    ref->slots[s].last_delivered = -1;
+  }
+  return ref;
+}
+
+void ptm_ref_set_mode(void *handle, int mode_lo) { ((ptm_ref_t *)handle)->mode_pending = mode_lo; }
+
+void ptm_ref_set_row(void *handle, int row, uint32_t word) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  if (row >= 0 && row < PTM_REF_ROWS) ref->rows[row] = word;
+}
+
+void ptm_ref_set_cycle(void *handle, int64_t cycle) { ((ptm_ref_t *)handle)->cycle = cycle; }
+
+int ptm_ref_dcls(int n) { return (int)PTM_DCLS(n); }
+
+int ptm_ref_cnt(int n) { return (int)PTM_CNT(n); }
+
+uint32_t ptm_ref_dcls_row(int match, int mask, int slot, int replace) {
+  return PTM_DCLS_ROW(match, mask, slot, replace);
+}
+
+/* Returns -1 on a miss, else slot | replace << 8 | row << 16. */
+int ptm_ref_classify(void *handle, int byte0, int ofc) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  int first = ofc ? PTM_REF_ROWS / 2 : 0;
+  for (int row = first; row < first + PTM_REF_ROWS / 2; row++) {
+    uint32_t word = ref->rows[row];
+    uint32_t match = word & 0xFF;
+    uint32_t mask = (word >> 8) & 0xFF;
+    if (!(word >> 31)) continue;
+    if (((uint32_t)byte0 & mask) == (match & mask))
+      return (int)((word >> 16) & 0xF) | (int)((word >> 24) & 1) << 8 | row << 16;
+  }
+  return -1;
+}
+
+/* sessions */
+
+void ptm_ref_tx_link_up(void *handle, int id) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_session_t *link = session(ref, id);
+  ref->tx_session = id;
+  if (link->mode_lo < 0) link->mode_lo = ref->mode_pending;
+}
+
+void ptm_ref_rx_link_up(void *handle, int id) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_session_t *link = session(ref, id);
+  ref->rx_session = id;
+  if (link->mode_lo < 0) link->mode_lo = ref->mode_pending;
+}
+
+/* transmit side */
+
+int ptm_ref_tx_flit(void *handle, const ptm_ref_word_t *bytes, int marker) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_session_t *link = session(ref, ref->tx_session);
+  if (!link) return fail(ref, "flit accepted on FDI before the first link-up");
+  link->flits = (ptm_ref_flit_t *)grow(link->flits, &link->capacity, link->count + 1, sizeof *link->flits);
+  ptm_ref_flit_t *flit = &link->flits[link->count];
+  unpack(bytes, flit->bytes);
+  flit->marker = marker;
+  if (link->mode_lo) {
+    flit->dlp_fixed = 0;
+    flit->lo_marker = flit->bytes[247] >> 7;
+  } else {
+    flit->dlp_fixed = (flit->bytes[0] >> 4 & 1) && (flit->bytes[251] >> 7);
+    flit->lo_marker = 0;
+  }
+  if (flit->dlp_fixed || flit->lo_marker) ref->stats[PTM_REF_STAT_MARKERS_TX]++;
+  ref->stats[PTM_REF_STAT_TX_FLITS]++;
+  return (int)link->count++;
+}
+
+static int tx_dllp(ptm_ref_t *ref, int slot, uint32_t dllp, int ofc) {
+  int found = ptm_ref_classify(ref, (int)(dllp & 0xFF), ofc);
+  if (found < 0 || (found & 0xF) != slot)
+    return fail(ref, "DLLP %08x ofc %d offered for slot %d, the table gives %d", dllp, ofc, slot,
+                found < 0 ? -1 : found & 0xF);
+  ptm_ref_slot_t *store = &ref->slots[slot];
+  store->entries =
+      (ptm_ref_entry_t *)grow(store->entries, &store->capacity, store->count + 1, sizeof *store->entries);
+  ptm_ref_entry_t *entry = &store->entries[store->count];
+  entry->value = dllp;
+  entry->ofc = ofc;
+  entry->replace = found >> 8 & 1;
+  entry->accept_cycle = ref->cycle;
+  ref->stats[PTM_REF_STAT_DLLP_OFFERED]++;
+  return (int)store->count++;
+}
+
+int ptm_ref_tx_dllp(void *handle, int slot, uint32_t dllp) { return tx_dllp((ptm_ref_t *)handle, slot, dllp, 0); }
+
+int ptm_ref_tx_ofc(void *handle, int slot, uint32_t dllp) { return tx_dllp((ptm_ref_t *)handle, slot, dllp, 1); }
+
+/* DLLP lookup by value, newest first */
+
+static int64_t find_entry(ptm_ref_t *ref, uint32_t dllp, int ofc, int *slot_out) {
+  int found = ptm_ref_classify(ref, (int)(dllp & 0xFF), ofc);
+  if (found < 0) return -2;
+  int slot = found & 0xF;
+  ptm_ref_slot_t *store = &ref->slots[slot];
+  *slot_out = slot;
+  for (int64_t j = store->count - 1; j >= 0; j--)
+    if (store->entries[j].value == dllp && store->entries[j].ofc == ofc) return j;
+  return -1;
+}
+
+/* flits leaving the transmitter on RDI */
+
+static void wire_start(ptm_ref_t *ref, int64_t cycle) {
+  ref->starts = (int64_t *)grow(ref->starts, &ref->start_capacity, ref->start_count + 1, sizeof *ref->starts);
+  ref->starts[ref->start_count++] = cycle;
+}
+
+static int64_t starts_after(ptm_ref_t *ref, int64_t from, int64_t to) {
+  int64_t low = 0, high = ref->start_count, count = 0;
+  while (low < high) {
+    int64_t middle = (low + high) / 2;
+    if (ref->starts[middle] <= from)
+      low = middle + 1;
+    else
+      high = middle;
+  }
+  for (int64_t i = low; i < ref->start_count && ref->starts[i] <= to; i++) count++;
+  return count;
+}
+
+static int wire_dlp(ptm_ref_t *ref, const uint8_t *bytes, int64_t start_cycle) {
+  int flag = bytes[0] >> 4 & 1;
+  uint32_t dlp = le32(bytes + 248);
+  int slot = 0;
+
+  if (!flag && dlp == 0) return 0;
+  if (flag && dlp == 0) return fail(ref, "DLP flag set over an all-zero DLP");
+  if (flag && dlp >> 31) return fail(ref, "Optimized_Update_FC %08x with bit 31 set", dlp);
+
+  int64_t j = find_entry(ref, dlp, flag, &slot);
+  if (j == -2) return fail(ref, "unclassified DLLP %08x ofc %d on the wire", dlp, flag);
+  if (j < 0) return fail(ref, "DLLP %08x ofc %d on the wire was never accepted", dlp, flag);
+
+  ptm_ref_slot_t *store = &ref->slots[slot];
+  if (j <= store->last_wire)
+    return fail(ref, "slot %d sent DLLP %08x (accepted #%lld) after #%lld", slot, dlp,
+                (long long)j, (long long)store->last_wire);
+  for (int64_t k = j + 1; k < store->count; k++) {
+    ptm_ref_entry_t *newer = &store->entries[k];
+    if (newer->accept_cycle + PTM_REF_PICK_SLACK > start_cycle) break;
+    if (newer->replace)
+      return fail(ref,
+                  "slot %d sent stale DLLP %08x in a flit started at cycle %lld, %08x replaced it "
+                  "at cycle %lld",
+                  slot, dlp, (long long)start_cycle, newer->value, (long long)newer->accept_cycle);
+  }
+
+  ptm_ref_entry_t *entry = &store->entries[j];
+  int64_t flits = starts_after(ref, entry->accept_cycle, start_cycle);
+  ref->latency[flits < PTM_REF_LAT_BINS - 1 ? flits : PTM_REF_LAT_BINS - 1]++;
+  entry->wire_start = start_cycle;
+  entry->flits = flits;
+  store->last_wire = j;
+  entry->wire = 1;
+  ref->stats[PTM_REF_STAT_DLLP_WIRE]++;
+  return 0;
+}
+
+int ptm_ref_wire_flit(void *handle, const ptm_ref_word_t *words, int64_t start_cycle, int *index) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_session_t *link = session(ref, ref->tx_session);
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  unpack(words, bytes);
+  *index = -1;
+
+  if (!link) return fail(ref, "flit on RDI before the first link-up");
+  if (!crc_ok(bytes))
+    return fail(ref, "CRC %08x on the wire, zlib gives %08x", le32(bytes + PTM_REF_CRC_BYTES),
+                zlib_crc(bytes, PTM_REF_CRC_BYTES));
+  if (bytes[0] >> 2 & 1) return fail(ref, "reserved header bit 2 is set");
+
+  int kind = bytes[0] & 3;
+  int seq = bytes[2];
+
+  /* adapter NOP flit */
+  if (kind == 1) {
+    int last = (int)((link->wire_new - 1) & 0xFF);
+    if (seq != last) return fail(ref, "NOP flit with SEQ %d, the last assigned is %d", seq, last);
+    if (bytes[0] & 0xE0 || bytes[1]) return fail(ref, "NOP flit with protocol bits set");
+    for (int b = 4; b < 248; b++)
+      if (bytes[b]) return fail(ref, "NOP flit with payload byte %d = %02x", b, bytes[b]);
+    wire_start(ref, start_cycle);
+    if (wire_dlp(ref, bytes, start_cycle)) return PTM_REF_FAIL;
+    ref->stats[PTM_REF_STAT_WIRE_NOP]++;
+    return PTM_REF_WIRE_NOP;
+  }
+  if (kind != 0) return fail(ref, "reserved flit kind %d on the wire", kind);
+
+  /* payload flit: new or replayed */
+  int64_t i;
+  int result;
+  if (link->wire_new < link->count && seq == (int)(link->wire_new & 0xFF)) {
+    i = link->wire_new++;
+    result = PTM_REF_WIRE_NEW;
+    ref->stats[PTM_REF_STAT_WIRE_NEW]++;
+  } else {
+    i = -1;
+    for (int64_t back = link->wire_new - 1; back >= 0 && back >= link->wire_new - PTM_REF_WINDOW;
+         back--)
+      if ((back & 0xFF) == seq) {
+        i = back;
+        break;
+      }
+    if (i < 0)
+      return fail(ref, "payload SEQ %d is neither the next new flit (%lld) nor in the window",
+                  seq, (long long)link->wire_new);
+    result = i <= link->wire_last ? PTM_REF_WIRE_REPLAY_START : PTM_REF_WIRE_REPLAY;
+    ref->stats[PTM_REF_STAT_WIRE_REPLAY]++;
+    if (result == PTM_REF_WIRE_REPLAY_START) ref->stats[PTM_REF_STAT_REPLAYS]++;
+  }
+
+  /* A replay may skip flits only once the far side has them, since only an ack retires them. */
+  if (i > link->wire_last + 1 && i > link->delivered)
+    return fail(ref, "flit %lld follows flit %lld, but only %lld were delivered", (long long)i,
+                (long long)link->wire_last, (long long)link->delivered);
+  link->wire_last = i;
+  *index = (int)i;
+
+  /* content against the flit the protocol layer gave */
+  const uint8_t *sent = link->flits[i].bytes;
+  if (!link->flits[i].dlp_fixed) wire_start(ref, start_cycle);
+  if ((bytes[0] & 0xE0) != (sent[0] & 0xE0) || bytes[1] != sent[1])
+    return fail(ref, "flit %lld SEQ %d: protocol header bits differ", (long long)i, seq);
+  for (int b = 4; b < 248; b++)
+    if (bytes[b] != sent[b])
+      return fail(ref, "flit %lld SEQ %d: byte %d is %02x, sent %02x", (long long)i, seq, b,
+                  bytes[b], sent[b]);
+  if (link->flits[i].dlp_fixed) {
+    if (!(bytes[0] >> 4 & 1) || memcmp(bytes + 248, sent + 248, 4))
+      return fail(ref, "flit %lld SEQ %d lost its Flit_Marker", (long long)i, seq);
+  } else if (wire_dlp(ref, bytes, start_cycle)) {
+    return PTM_REF_FAIL;
+  }
+  return result;
+}
+
+/* flits crossing the channel with a good CRC */
+
+int ptm_ref_arrived(void *handle, const ptm_ref_word_t *words) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  int slot = 0;
+  unpack(words, bytes);
+  if (!crc_ok(bytes)) return 0;
+  int flag = bytes[0] >> 4 & 1;
+  uint32_t dlp = le32(bytes + 248);
+  if (dlp == 0 || (flag && dlp >> 31)) return 1;
+  int64_t j = find_entry(ref, dlp, flag, &slot);
+  if (j >= 0) {
+    if (!ref->slots[slot].entries[j].arrived) ref->stats[PTM_REF_STAT_DLLP_ARRIVED]++;
+    ref->slots[slot].entries[j].arrived = 1;
+  }
+  return 1;
+}
+
+/* receive side */
+
+static void cleaned(const ptm_ref_flit_t *flit, uint8_t *expected) {
+  memcpy(expected, flit->bytes, PTM_REF_FLIT_BYTES);
+  expected[0] &= 0xF0;
+  expected[2] = 0;
+  expected[3] = 0;
+  memset(expected + PTM_REF_CRC_BYTES, 0, 4);
+  if (!flit->dlp_fixed) {
+    expected[0] &= (uint8_t)~0x10;
+    memset(expected + 248, 0, 4);
+  }
+}
+
+int ptm_ref_rx_flit(void *handle, const ptm_ref_word_t *words, ptm_ref_word_t *out) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_session_t *link = session(ref, ref->rx_session);
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  uint8_t expected[PTM_REF_FLIT_BYTES];
+  unpack(words, bytes);
+  memset(out, 0, PTM_REF_FLIT_BYTES);
+
+  if (!link) return fail(ref, "flit delivered on FDI before the first link-up");
+  int64_t i = link->delivered;
+  if (i >= link->count)
+    return fail(ref, "flit delivered on FDI but only %lld were sent in this link session",
+                (long long)link->count);
+  cleaned(&link->flits[i], expected);
+  pack(expected, out);
+  if (memcmp(bytes, expected, PTM_REF_FLIT_BYTES)) {
+    for (int64_t other = i - PTM_REF_WINDOW; other < i + PTM_REF_WINDOW; other++) {
+      uint8_t candidate[PTM_REF_FLIT_BYTES];
+      if (other < 0 || other >= link->count || other == i) continue;
+      cleaned(&link->flits[other], candidate);
+      if (!memcmp(bytes, candidate, PTM_REF_FLIT_BYTES)) {
+        link->delivered = other + 1;
+        return fail(ref, "delivered flit %lld where flit %lld was next (%s)", (long long)other,
+                    (long long)i, other < i ? "duplicate" : "flits lost");
+      }
+    }
+    int first = 0;
+    while (bytes[first] == expected[first]) first++;
+    link->delivered++;
+    return fail(ref, "delivered flit %lld differs from byte %d on (%02x, expected %02x)",
+                (long long)i, first, bytes[first], expected[first]);
+  }
+  if (link->flits[i].dlp_fixed || link->flits[i].lo_marker) ref->stats[PTM_REF_STAT_MARKERS_RX]++;
+  ref->stats[PTM_REF_STAT_DELIVERED]++;
+  link->delivered++;
+  return (int)i;
+}
+
+int ptm_ref_rx_dllp(void *handle, uint32_t dllp, int ofc) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  int slot = 0;
+  if (dllp == 0) return fail(ref, "NOP DLLP on pl_dllp");
+  if (ofc && dllp >> 31) return fail(ref, "Flit_Marker %08x forwarded on pl_dllp", dllp);
+  int64_t j = find_entry(ref, dllp, ofc, &slot);
+  if (j == -2) return fail(ref, "unclassified DLLP %08x ofc %d on pl_dllp", dllp, ofc);
+  if (j < 0) return fail(ref, "DLLP %08x ofc %d on pl_dllp was never accepted", dllp, ofc);
+  ptm_ref_slot_t *store = &ref->slots[slot];
+  ptm_ref_entry_t *entry = &store->entries[j];
+  if (!entry->arrived)
+    return fail(ref, "DLLP %08x on pl_dllp never crossed the link in a good flit", dllp);
+  if (j <= store->last_delivered)
+    return fail(ref, "pl_dllp slot %d gave DLLP %08x (#%lld) after #%lld", slot, dllp,
+                (long long)j, (long long)store->last_delivered);
+  store->last_delivered = j;
+  entry->delivered = 1;
+  ref->stats[PTM_REF_STAT_DLLP_DELIVERED]++;
+  return (int)j;
+}
+
+/* end of run */
+
+int ptm_ref_final(void *handle, int strict_dllp) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_session_t *tx = session(ref, ref->tx_session);
+  ptm_ref_session_t *rx = session(ref, ref->rx_session);
+  if (!tx || tx != rx) return fail(ref, "the two ends ended in different link sessions");
+  if (rx->delivered != tx->count)
+    return fail(ref, "%lld of %lld flits of the last link session were delivered",
+                (long long)rx->delivered, (long long)tx->count);
+  if (!strict_dllp) return 0;
+
+  for (int s = 0; s < PTM_REF_SLOTS; s++) {
+    ptm_ref_slot_t *store = &ref->slots[s];
+    int64_t newest_wire = -1, newest_delivered = -1;
+    for (int64_t j = store->count - 1; j >= 0; j--) {
+      ptm_ref_entry_t *entry = &store->entries[j];
+      if (!entry->wire && !(newest_wire > j && store->entries[newest_wire].replace))
+        return fail(ref, "slot %d never sent DLLP %08x (#%lld)", s, entry->value, (long long)j);
+      if (entry->arrived && !entry->delivered &&
+          !(newest_delivered > j && store->entries[newest_delivered].replace))
+        return fail(ref, "slot %d never delivered DLLP %08x (#%lld)", s, entry->value,
+                    (long long)j);
+      if (entry->wire && newest_wire < 0) newest_wire = j;
+      if (entry->delivered && newest_delivered < 0) newest_delivered = j;
+    }
+  }
+  return 0;
+}
+
+/* DLLPs that took more than two flits although they found their slot empty and nothing older
+   waiting. A flit started at cycle c was picked at the edge before c. */
+int ptm_ref_late_dllps(void *handle) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  int late = 0;
+  for (int s = 0; s < PTM_REF_SLOTS; s++) {
+    ptm_ref_slot_t *store = &ref->slots[s];
+    for (int64_t k = 0; k < store->count; k++) {
+      ptm_ref_entry_t *entry = &store->entries[k];
+      int excused = 0;
+      if (!entry->wire || entry->flits <= 2) continue;
+      if (k > 0 && !store->entries[k - 1].wire) continue;
+      for (int t = 0; t < PTM_REF_SLOTS && !excused; t++) {
+        ptm_ref_slot_t *other = &ref->slots[t];
+        for (int64_t j = 0; j < other->count && !excused; j++) {
+          ptm_ref_entry_t *older = &other->entries[j];
+          if (older == entry || older->accept_cycle >= entry->accept_cycle) continue;
+          if (older->wire && older->wire_start >= entry->accept_cycle + 2) excused = 1;
+          if (!older->wire && j + 1 < other->count &&
+              other->entries[j + 1].accept_cycle > entry->accept_cycle)
+            excused = 1;
+        }
+      }
+      if (!excused) {
+        if (!late)
+          printf("ptm_ref: %s: DLLP %08x accepted at cycle %lld took %lld flits (flit started at "
+                 "cycle %lld)\n",
+                 ref->name, entry->value, (long long)entry->accept_cycle, (long long)entry->flits,
+                 (long long)entry->wire_start);
+        late++;
+      }
+    }
+  }
+  fflush(stdout);
+  return late;
+}
+
+const char *ptm_ref_message(void *handle) { return ((ptm_ref_t *)handle)->message; }
+
+int64_t ptm_ref_stat(void *handle, int which) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  if (which == PTM_REF_STAT_RX_NEXT) {
+    ptm_ref_session_t *rx = session(ref, ref->rx_session);
+    return rx ? rx->delivered : 0;
+  }
+  if (which == PTM_REF_STAT_REPLAYING) {
+    ptm_ref_session_t *tx = session(ref, ref->tx_session);
+    return tx && tx->wire_last < tx->wire_new - 1;
+  }
+  if (which == PTM_REF_STAT_PENDING) {
+    ptm_ref_session_t *tx = session(ref, ref->tx_session);
+    ptm_ref_session_t *rx = session(ref, ref->rx_session);
+    if (!tx || tx != rx) return -1;
+    return tx->count - rx->delivered;
+  }
+  return which >= 0 && which < PTM_REF_STAT_NUM ? ref->stats[which] : 0;
+}
+
+int64_t ptm_ref_latency_bin(void *handle, int bin) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  return bin >= 0 && bin < PTM_REF_LAT_BINS ? ref->latency[bin] : 0;
+}

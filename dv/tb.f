@@ -1,0 +1,5 @@
+dv/tb/ptm_tb_pkg.sv
+dv/tb/ptm_tb_link.sv
+dv/tb/ptm_tb_fdi_driver.sv
+dv/tb/ptm_tb_monitor.sv
+dv/tb/ptm_tb_top.sv

@@ -1,0 +1,172 @@
+// Physical-layer model between the two adapters: link state, backpressure and both channels
+module ptm_tb_link
+  import ptm_pkg::*;
+  import ptm_tb_pkg::*;
+(
+    input  logic        clk,
+    input  logic        a_lp_valid,
+    input  beat_t       a_lp_data,
+    output logic        a_pl_trdy,
+    output logic        a_pl_valid,
+    output beat_t       a_pl_data,
+    output logic  [1:0] a_pl_state_sts,
+    input  logic  [1:0] a_lp_state_req,
+    input  logic        b_lp_valid,
+    input  beat_t       b_lp_data,
+    output logic        b_pl_trdy,
+    output logic        b_pl_valid,
+    output beat_t       b_pl_data,
+    output logic  [1:0] b_pl_state_sts,
+    input  logic  [1:0] b_lp_state_req
+);
+
+  typedef enum int {
+    PHY_RESET,
+    PHY_TRAIN,
+    PHY_ACTIVE,
+    PHY_RETRAIN
+  } phy_e;
+
+  phy_e phy = PHY_RESET;
+  int timer;
+  logic active;
+  logic [1:0] history_a[8];
+  logic [1:0] history_b[8];
+  bit beat_one[2];
+  ptm_rng rng;
+  ptm_channel a_to_b;
+  ptm_channel b_to_a;
+
+  initial begin
+    active = 1'b0;
+    a_pl_valid = 1'b0;
+    b_pl_valid = 1'b0;
+    a_pl_data = '0;
+    b_pl_data = '0;
+    a_pl_trdy = 1'b0;
+    b_pl_trdy = 1'b0;
+    a_pl_state_sts = LINK_RESET;
+    b_pl_state_sts = LINK_RESET;
+    for (int i = 0; i < 8; i++) begin
+      history_a[i] = LINK_RESET;
+      history_b[i] = LINK_RESET;
+    end
+  end
+
+  // link state
+  always @(posedge clk) begin
+    bit both_active;
+    bit any_reset;
+    bit any_retrain;
+    logic [1:0] reported;
+    logic [1:0] next_a;
+    logic [1:0] next_b;
+
+    phy_e previous;
+    beat_t data;
+    bit deliver_a;
+    bit deliver_b;
+
+    if (rng == null) begin
+      rng = new(longint'(seed) * 1000 + 5);
+      a_to_b = new(SIDE_A);
+      b_to_a = new(SIDE_B);
+    end
+    previous = phy;
+    both_active = a_lp_state_req === LINK_ACTIVE && b_lp_state_req === LINK_ACTIVE;
+    any_reset = !(a_lp_state_req inside {LINK_ACTIVE, LINK_RETRAIN}) ||
+        !(b_lp_state_req inside {LINK_ACTIVE, LINK_RETRAIN});
+    any_retrain = a_lp_state_req === LINK_RETRAIN || b_lp_state_req === LINK_RETRAIN;
+
+    case (phy)
+      PHY_RESET:
+      if (both_active) begin
+        phy = PHY_TRAIN;
+        timer = train_cycles;
+      end
+      PHY_TRAIN:
+      if (!both_active) phy = PHY_RESET;
+      else if (timer == 0) begin
+        phy = PHY_ACTIVE;
+        phy_session++;
+      end else timer--;
+      PHY_ACTIVE:
+      if (any_reset) phy = PHY_RESET;
+      else if (any_retrain || force_retrain) begin
+        phy = PHY_RETRAIN;
+        timer = retrain_cycles < 0 ? rtt / 2 + 30 : retrain_cycles;
+        force_retrain = 1'b0;
+        phy_retrains++;
+        $display("cycle %0d: link: retrain (%s)", cycle, any_retrain ? "requested" : "forced");
+      end
+      PHY_RETRAIN:
+      if (any_reset) phy = PHY_RESET;
+      else if (timer > 0) timer--;
+      else if (both_active) phy = PHY_ACTIVE;
+      default: phy = PHY_RESET;
+    endcase
+
+    case (phy)
+      PHY_ACTIVE: reported = LINK_ACTIVE;
+      PHY_RETRAIN: reported = LINK_RETRAIN;
+      default: reported = LINK_RESET;
+    endcase
+    for (int i = 7; i > 0; i--) begin
+      history_a[i] = history_a[i-1];
+      history_b[i] = history_b[i-1];
+    end
+    history_a[0] = reported;
+    history_b[0] = reported;
+    next_a = history_a[sts_delay[SIDE_A]-1];
+    next_b = history_b[sts_delay[SIDE_B]-1];
+
+    active <= phy == PHY_ACTIVE;
+    phy_active = active;
+
+    // channels: beats fly on through Retrain, and any still in flight are lost at the next link-up
+    if (phy inside {PHY_RESET, PHY_TRAIN} || (phy == PHY_ACTIVE && previous != PHY_ACTIVE)) begin
+      a_to_b.flush();
+      b_to_a.flush();
+    end else begin
+      if (a_lp_valid && a_pl_trdy) a_to_b.push(a_lp_data);
+      if (b_lp_valid && b_pl_trdy) b_to_a.push(b_lp_data);
+    end
+    deliver_a = next_a inside {LINK_ACTIVE, LINK_RETRAIN} &&
+        !(next_a == LINK_ACTIVE && a_pl_state_sts != LINK_ACTIVE);
+    deliver_b = next_b inside {LINK_ACTIVE, LINK_RETRAIN} &&
+        !(next_b == LINK_ACTIVE && b_pl_state_sts != LINK_ACTIVE);
+    a_pl_valid <= 1'b0;
+    b_pl_valid <= 1'b0;
+    if (deliver_a && b_to_a.pop(data)) begin
+      a_pl_valid <= 1'b1;
+      a_pl_data  <= data;
+    end
+    if (deliver_b && a_to_b.pop(data)) begin
+      b_pl_valid <= 1'b1;
+      b_pl_data  <= data;
+    end
+    a_pl_state_sts <= next_a;
+    b_pl_state_sts <= next_b;
+
+    // backpressure
+    if (a_pl_state_sts != LINK_ACTIVE) beat_one[SIDE_A] = 1'b0;
+    else if (a_lp_valid && a_pl_trdy) begin
+      if (!beat_one[SIDE_A] && stall_after_beat0[SIDE_A]) begin
+        stall_hold[SIDE_A] = 1'b1;
+        stall_after_beat0[SIDE_A] = 1'b0;
+      end
+      beat_one[SIDE_A] = !beat_one[SIDE_A];
+    end
+    if (b_pl_state_sts != LINK_ACTIVE) beat_one[SIDE_B] = 1'b0;
+    else if (b_lp_valid && b_pl_trdy) begin
+      if (!beat_one[SIDE_B] && stall_after_beat0[SIDE_B]) begin
+        stall_hold[SIDE_B] = 1'b1;
+        stall_after_beat0[SIDE_B] = 1'b0;
+      end
+      beat_one[SIDE_B] = !beat_one[SIDE_B];
+    end
+    a_pl_trdy <= next_a == LINK_ACTIVE && !stall_hold[SIDE_A] && !rng.percent(stall_pct[SIDE_A]);
+    b_pl_trdy <= next_b == LINK_ACTIVE && !stall_hold[SIDE_B] && !rng.percent(stall_pct[SIDE_B]);
+  end
+
+endmodule
