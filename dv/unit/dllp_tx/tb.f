@@ -1,0 +1,1 @@
+dv/unit/dllp_tx/ptm_dllp_tx_tb.sv

@@ -1,0 +1,2 @@
+formal/retry/ptm_retry_order_sva.sv
+dv/unit/retry/ptm_retry_tb.sv
