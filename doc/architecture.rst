@@ -1,0 +1,424 @@
+Patmos-D2D microarchitecture
+============================
+
+Patmos-D2D sits between the protocol layer (FDI) and the die-to-die physical
+layer (RDI). On the way out we take 256-byte flits in two 128-byte beats, give
+each one a sequence number, the current ack and a DLP, compute a CRC-32 over
+it and send it on RDI, and we keep a copy in a 64-entry retry buffer until the
+far side acknowledges it. On the way in we check the CRC and the sequence
+number, hand every flit to the protocol layer exactly once and in order, and
+forward the DLLPs that ride in the DLP bytes on ``fdi_pl_dllp``. Everything
+runs on one clock at about 360 MHz, and every stage is planned for 2.78 ns at
+the ASAP7 slow corner.
+
+What is visible at the ports and in the registers is in the interface
+specification. This page explains how the RTL does it.
+
+::
+
+             FDI                                                        RDI
+   fdi_lp_data ──► ptm_fdi_tx ──► ptm_retry ─────────────► ptm_rdi_tx ──► rdi_lp_data
+                                    ▲     ▲ avail             ▲ pick  ◄── rdi_pl_trdy
+   fdi_lp_dllp ──► ptm_dllp_tx ─────┼─────┴───────────────────┘
+   fdi_pl_nio_req ◄──┘              │ ack
+   fdi_pl_data ◄── ptm_dlp_rx ◄── ptm_rdi_rx ◄─────────────────────────── rdi_pl_data
+   fdi_pl_dllp ◄──┘
+
+               ptm_ctrl: APB, registers, counters, error log, link state
+               (settings to every unit, events from every unit)
+
+
+Units and interfaces
+--------------------
+
+Every unit is one module under ``rtl/core`` and talks to its neighbours
+through the SystemVerilog interfaces in ``rtl/if``. The top ``ptm_adapter``
+only instantiates and connects them and has flat ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Module
+     - Job
+   * - ``ptm_fdi_tx``
+     - Takes beats from FDI in Active, clears the adapter-owned fields, decides
+       per flit whether it carries a Flit_Marker and whether its DLP is fixed
+       (standard-mode marker), and queues the beats for the arbiter.
+   * - ``ptm_dllp_tx``
+     - Deserializes ``fdi_lp_dllp``, checks and classifies each DLLP, keeps
+       sixteen slots with an oldest-first order queue (``ptm_dllp_slots``),
+       offers the head on the pick port and runs the refresh request.
+   * - ``ptm_retry``
+     - Arbiter, sequence numbers, retry SRAM, ack retirement, replay,
+       header insertion, replay timer, ack delay and the Nak run.
+   * - ``ptm_rdi_tx``
+     - CRC-32, the output FIFO with flit credits, the late DLP pick and the
+       RDI output register.
+   * - ``ptm_rdi_rx``
+     - Beat assembly, CRC check, sequence window, Nak scheduling and the Nak
+       retry timer, received ack fields and the ack we owe.
+   * - ``ptm_dlp_rx``
+     - DLP parsing and classification, sixteen holds (``ptm_dllp_slots``
+       again), the ``fdi_pl_dllp`` serializer and the cleanup of
+       ``fdi_pl_data``.
+   * - ``ptm_ctrl``
+     - APB slave, configuration, classification table, counters, error status
+       and log, interrupt, and link-state sequencing.
+
+Shared pieces live in ``rtl/pkg`` (``ptm_pkg`` with the layout, enums and
+register map, and ``ptm_crc_pkg`` with the CRC column tables written by
+``ptm_crc_gen.py`` from zlib) and ``rtl/lib`` (``ptm_fifo``, ``ptm_ram_1rw``,
+``ptm_dllp_classify``). Assertions sit in bound checker modules in
+``rtl/check``, one file per unit with its bind statement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Interface
+     - From, to
+     - Carries
+   * - ``ptm_ingress_if``
+     - fdi_tx, retry
+     - The head beat of the ingress FIFO, ``flit_ready`` (beat 0 at the head
+       and beat 1 held or being accepted), ``marker``, ``dlp_fixed`` and
+       ``pop``.
+   * - ``ptm_txbeat_if``
+     - retry, rdi_tx
+     - Header-complete beats with ``dlp_fixed`` and ``replay``, ``issue``
+       when a flit starts, and ``credit`` back from the output FIFO.
+   * - ``ptm_pick_if``
+     - dllp_tx, rdi_tx and retry
+     - The oldest waiting DLLP (``avail``, ``dllp``, ``ofc``) and ``pick``.
+       The retry unit sees only ``avail``, to make a NOP flit due.
+   * - ``ptm_ack_if``
+     - rdi_rx, retry
+     - Received ack fields (``rx_valid``, ``rx_nak``, ``rx_seq``), the ack we
+       send (``ack_seq``, ``ack_owed``, ``nak_req``) and the
+       ``ack_sent``/``nak_sent`` pulses back.
+   * - ``ptm_rxflit_if``
+     - rdi_rx, dlp_rx
+     - Every CRC-good payload or NOP flit, both beats in consecutive cycles,
+       with ``deliver`` set when it was accepted in sequence.
+   * - ``ptm_ctrl_if``
+     - ctrl, every unit
+     - Link state, active mode, timer settings and the 32 classification
+       rows.
+   * - ``ptm_event_if``
+     - every unit, ctrl
+     - One event record per unit (``ptm_*_ev_t``), registered in the unit,
+       with the log fields where a unit has them.
+
+
+Link state and flush
+--------------------
+
+``ptm_ctrl`` holds the adapter's link state. After reset, after link enable
+is cleared and after a LinkError it holds the state at LINK_RESET (the
+``reset_hold`` flag) until the physical layer has reported Reset, so an
+adapter that was reset alone never joins the old session. After that the
+state follows ``rdi_pl_state_sts`` one cycle late. The request on
+``rdi_lp_state_req`` is Reset while held, Retrain while a retrain request
+stands and the physical layer reports Active, and Active otherwise.
+
+Every unit treats LINK_RESET as a synchronous flush of its queues and sequence
+state, so there is no separate flush signal. The active mode is latched when
+the state goes from LINK_RESET to LINK_ACTIVE, which is why a mode write takes
+effect only at the next link-up.
+
+
+Transmit path
+-------------
+
+Stages
+~~~~~~
+
+The table follows beat 0 of a new flit. Edge 0 is the clock edge that accepts
+it on FDI. Beat 1 follows one cycle behind through the same registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Edge
+     - Register
+     - Work before the edge
+   * - 0
+     - fdi_tx beat FIFO
+     - Handshake, adapter-owned fields cleared, beat written into the
+       four-beat flop FIFO (two flits).
+   * - 1
+     - retry txbeat register
+     - The arbiter starts the flit as soon as beat 1 is held or being
+       accepted. Header insertion writes kind, SEQ, Nak bit and ACK_SEQ.
+       The beat is written into retry bank 0.
+   * - 2
+     - rdi_tx matrix register
+     - DLP flag and DLP bytes zeroed unless the flit is ``dlp_fixed``, then
+       the beat goes through the 1024-input CRC matrix.
+   * - 3
+     - rdi_tx output FIFO
+     - Combine. Beat 0's CRC share is pushed through the 992 covered bits of
+       beat 1 by a 32 x 32 matrix, XORed with beat 1's share and the zero-body
+       constant, and written into beat 1's CRC bytes.
+   * - 4
+     - RDI output register
+     - Load from the FIFO head. For beat 0 the DLLP is picked and the DLP
+       flag set. For beat 1 the DLP bytes are written and the CRC corrected.
+
+So a beat is driven on ``rdi_lp_data`` four cycles after it was accepted on
+FDI, against the limit of six. Beat 0 does not wait for beat 1 beyond the
+one cycle that whole-flit issue needs, because the arbiter may start the flit
+in the cycle beat 1 is accepted. A NOP flit that started a cycle earlier
+costs one more cycle, which makes five.
+
+Arbiter
+~~~~~~~
+
+``ptm_retry`` starts a whole flit every other cycle at most: a pending replay,
+then a complete new flit while fewer than 64 are unacked, then a NOP flit if
+one is due. A NOP flit is due when a Nak is requested, when the ack we owe
+has waited ``ACK_DELAY`` cycles, when a DLLP waits in a slot, or after a Nak
+that asked for nothing. It may start while beat 0 of a new flit sits in the
+ingress FIFO waiting for its beat 1, because otherwise a protocol layer that
+stalls between beats would also stall our acks and DLLPs.
+
+Starting needs a credit from the output FIFO, so ``rdi_pl_trdy`` never has to
+reach back into the pipeline. Once a flit has started, its two beats go
+through every stage in consecutive cycles with no stall anywhere.
+
+Retry SRAM
+~~~~~~~~~~
+
+The retry buffer is two banks, one per beat, each a ``ptm_ram_1rw`` of 64
+words by 1024 bits. Entry n holds the flit with SEQ mod 64 = n. Beat 0 and
+beat 1 of back-to-back flits therefore never want the same bank in the same
+cycle, and one port per bank is enough:
+
+* A new flit writes bank 0 in the cycle it starts and bank 1 in the next.
+* A replay reads bank 0 a cycle ahead (the prefetch), at the replay pointer
+  it will have in the next cycle, so the data is ready when the replayed flit
+  starts, even right after a retirement has moved the pointer. Bank 1 is read
+  in the start cycle for beat 1 in the next. ``ptm_ram_1rw`` holds read data
+  until the next read.
+* New flits and replays never overlap, because the arbiter serves a replay
+  to its end before it starts a new flit.
+
+The entries hold the flit as the protocol layer gave it. Adapter fields are
+written fresh at every start, and the DLP is picked fresh at the output
+register, so a replayed flit never carries stale credits. The only side bit
+per entry is ``dlp_fixed`` (standard-mode marker), kept in flops.
+
+Built with ``PTM_SRAM_MACRO`` defined, each 64 x 1024 bank is four
+``fakeram7_64x256`` macros side by side, eight macros in all. Without the
+define the wrapper is a plain array, which the formal build uses at
+DEPTH 4, SEQ_W 3 and BEAT_W 32.
+
+Replay
+~~~~~~
+
+A replay starts on a Nak that asks for one, on a replay timeout and on the
+return to Active after a Retrain, always from acked + 1 after this cycle's
+retirement. It runs to next - 1. A Nak that arrives during a replay restarts
+it from the new point once the current flit is out, and an ack that retires
+the flit the replay would send next moves the replay up to the new oldest
+entry, so a retired entry is never sent again. The replay timer restarts on
+every retirement, when a replay starts and when it expires, and an expiry
+during a replay is ignored.
+
+The Nak run counts Naks that replay and timeouts since the last retirement.
+When it reaches ``NAK_RUN`` the unit pulses ``retrain_req`` and holds the
+count at zero until the link leaves Active, so one run gives one Retrain.
+
+CRC
+~~~
+
+The CRC is linear, so the CRC of a flit is the zero-body constant
+(``CRC_ZERO_BODY``) XOR one 32-bit column per set bit. We do not use the
+column tables directly as two matrices, because that would need two
+1024-input matrices per direction. Instead one block matrix per direction
+computes each beat's raw share, and beat 1 enters it behind four zero bytes
+so that both beats fit the same matrix. Beat 0's share then goes through a
+32 x 32 matrix that advances it over the 992 covered bits of beat 1. Every
+output bit of the block matrix is one XOR tree of about 500 inputs, about ten
+XOR2 levels.
+
+Late DLP pick
+~~~~~~~~~~~~~
+
+If we picked the DLLP at header insertion, an Update_FC accepted just after
+a flit started would miss that flit and the next, and with ``rdi_pl_trdy``
+low the flits waiting in the FIFO would carry old picks. So the CRC pipeline
+treats the DLP bytes and the DLP flag as zero, and the pick happens at the
+output register:
+
+#. When beat 0 of a flit without ``dlp_fixed`` loads, ``pick`` is asserted if
+   a slot waits, and the slot is emptied in that cycle. Beat 0 gets the DLP
+   flag when the picked entry is an Optimized_Update_FC.
+#. When beat 1 loads, its DLP bytes get the picked value (zero when nothing
+   waited), and the CRC gets the XOR of ``CRC_B1_COL[B1_DLP_LSB + i]`` for
+   every set DLP bit i and ``CRC_B0_COL[HDR_DLP_FLAG_BIT]`` if the flag is
+   set. That is a 33-input matrix, six XOR levels.
+#. A flit rewound by Retrain loads again with the value it picked first.
+
+For example, a flit picking the Optimized_Update_FC 0x56341280 gets byte 0
+bit 4 set and bytes 248 to 251 = 80 12 34 56, and its CRC is corrected by the
+XOR of the columns of the ten set bits of the DLLP and the flag column.
+
+The DLLP store keeps its head entry in flops, so the pick reads no queue
+logic, and a DLLP classified in cycle n is at the head by cycle n + 1 when
+nothing older waits.
+
+Output FIFO and credits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The output FIFO holds four whole flits (eight beats) in flops. Flits always
+start at an even entry, so the low bit of the read pointer is the beat
+number. It has three pointers: write, read, and free. The free pointer moves
+by a flit only when a flit's beat 1 has left on RDI. When the link leaves
+Active the read pointer goes back to the free pointer, which rewinds a
+half-sent flit to its beat 0 and keeps every whole flit for the return.
+
+``txbeat.credit`` is a registered "room for one more flit". We count reserved
+flits, one more on every ``issue`` and one less when a flit's beat 1 leaves.
+At full rate a flit holds its credit for six cycles from issue to the cycle
+after its beat 1 leaves, three flit times, so four flits keep a flit every two
+cycles with ``rdi_pl_trdy`` high.
+
+DLLP store
+~~~~~~~~~~
+
+The deserializer fills a 32-bit word over 32 / ``DLLP_W`` beats and keeps a
+partial word through gaps. The complete word is checked (``ofc`` change, all
+zero, Optimized_Update_FC bit 31, then classification) in the cycle after its
+last beat, and an accepted word writes its slot at the end of that cycle.
+
+``ptm_dllp_slots`` keeps sixteen slots and an order queue of slot numbers,
+shifted toward the head on every pick. A new DLLP for an empty slot joins the
+tail. One for a waiting slot overwrites in place when the row allows it and is
+refused otherwise. When the accept and the pick meet on the same slot, the
+pick takes the old value and the accept sees an empty slot, so the new value
+joins the tail. A slot therefore never sends a value older than one it has
+accepted, and a valid slot is always queued.
+
+Each slot also keeps the time since it was filled. When the head has waited
+``REFRESH`` cycles, ``fdi_pl_nio_req`` rises until the next pick.
+
+
+Receive path
+------------
+
+Stages
+~~~~~~
+
+Edge 0 samples beat 0 on ``rdi_pl_data`` and edge 1 samples beat 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Edge
+     - Register
+     - Work before the edge
+   * - 0
+     - assembly
+     - Beat counted (0, 1 from each entry into Active) and registered.
+   * - 1
+     - matrix (beat 0)
+     - Beat 0 through the block matrix. Beat 0 and its share are held.
+   * - 2
+     - matrix (beat 1)
+     - Beat 1 through the block matrix. Beat 0's share advanced and combined
+       with the received CRC into the expected value. The sequence distance
+       d = SEQ - expected is worked out from the held beat 0.
+   * - 3
+     - rdi_rx output (beat 0)
+     - Compare, flit kind, window case and Nak decision. Beat 0 of a
+       CRC-good flit leaves on ``rxflit``, received ack fields go to retry.
+   * - 4
+     - dlp_rx output (beat 0)
+     - Adapter fields cleared, DLP zeroed unless it is a standard-mode
+       marker. Beat 0 on ``fdi_pl_data``. Beat 1 is one cycle behind.
+
+Beat 0 waits in the matrix stage for beat 1's CRC and leaves one cycle before
+it, so both beats see four cycles from RDI to FDI, against the limit of six.
+We decide the window case before the CRC compare finishes by computing d one
+stage earlier, so the decision stage only joins the compare with the Nak
+state.
+
+Sequence window and Nak
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision stage implements the window table of the interface
+specification with four flags on d (zero, 0 to 63, behind by 1 to 64, and
+255). ``nak_pending`` marks an open Nak episode and ``nak_req`` the request to
+the retry unit, which puts the Nak into the next flit it starts. After the
+Nak goes out the Nak retry timer runs, and each expiry requests the Nak
+again and counts toward the receive-side run. That run clears on every
+CRC-good flit and asks for a Retrain when it reaches ``NAK_RUN``. Nak state,
+the timer and the run are all cleared while the link is not Active.
+
+DLP receive
+~~~~~~~~~~~
+
+``ptm_dlp_rx`` sees every CRC-good flit on ``rxflit``. It parses the DLP of
+beat 1 into a candidate register, classifies the candidate in the next cycle
+through ``ptm_dllp_classify`` and writes a hold, with the same slot module as
+the transmit store. The serializer loads the next hold in the cycle the last
+beat of the previous one leaves, so at ``DLLP_W`` 16 it forwards one DLLP per
+flit time with no gap.
+
+
+Control
+-------
+
+``ptm_ctrl`` answers APB with no wait states. Read data and ``pslverr`` are
+registered in the setup phase, so the read mux has a whole cycle and
+``prdata`` comes from flops. Each counter adds the event count of its cycle
+(some flush counts add more than one) and saturates. A clear in the same cycle
+loads the event count instead of zero. The error log takes the lowest class
+that fires in a cycle, with the log fields of the unit that raised it.
+
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Budget
+     - Estimate
+   * - Throughput
+     - One beat per cycle each way, whole-flit starts with no bubble, the ack
+       in every flit. A flit every two cycles with ``rdi_pl_trdy`` high.
+   * - Ack loop
+     - At a 100-cycle round trip a flit holds its retry entry for about 121
+       cycles: 1 to start, 4 to RDI, 1 for beat 1, 50 on the channel, 3 to
+       the far decision, up to 2 waiting for the far side's next flit start,
+       6 through the far transmit path, 50 back, and 4 to retirement. 64
+       flits last 128 cycles at full rate, so the buffer does not throttle.
+   * - Goodput at a flit error rate of 1e-3
+     - A lost flit costs about one round trip plus both pipelines, about
+       61 flit times of go-back-N, so goodput is about 1000 / 1061, 94 % of
+       the error-free rate, against the required 85 %.
+   * - Latency
+     - Four cycles each way by the stage tables, five with a NOP flit under
+       way on transmit, against six.
+   * - Update_FC
+     - A DLLP at the head by cycle n + 1 is picked by the next beat 0 load,
+       so it rides one of the next two flits under any backpressure.
+   * - Timers
+     - The reset values (Nak retry 160, replay timeout 240) clear the ack loop
+       of about 125 cycles, with the replay timeout the longer.
+   * - Timing per stage
+     - One block-matrix XOR tree (about ten XOR2 levels, 0.6 ns) per CRC
+       stage, the 33-input DLP correction and the 1024-bit load mux at the
+       output register, 1024-bit 3:1 muxes at header insertion after the
+       SRAM's 0.22 ns clock-to-output, at most one 8-bit compare chain per
+       stage in the retry and receive decisions, the 16-row lookup in one
+       stage, and 32-bit counter adds of about 1.1 ns.
+   * - Area
+     - Eight 64 x 256 macros and roughly 60,000 cells, so the layout runs
+       unit by unit or at reduced size.

@@ -1,0 +1,165 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the plan, once it had
+been fixed, found five more cases (P1 to P5). Every fix below is in the
+interface specification and the architecture. No requirement was eased.
+
+A test named here is in the top-level or the unit test list. "Pending" means
+no test covers the case yet. The table does not say whether a test passes
+today, which the known issues list does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - One Optimized_Update_FC slot shared by every credit type. An OFC(P)
+       followed by an OFC(NP) loses the P limit, and an OFC(P) waiting behind
+       a newer Update_FC(P) rolls the far limit back.
+     - high
+     - Optimized_Update_FCs are classified through the table too, so an
+       Update_FC and the OFC of one type share a slot and the newest wins.
+     - fc_replace_replay, dllp_straddle
+   * - R2
+     - A corrupted NOP flit on an idle link. The receiver schedules a Nak,
+       the sender has nothing to replay, the Nak retry repeats and the Nak
+       run requests a Retrain with no flit lost.
+     - high
+     - A NOP flit carries the last assigned sequence. A NOP with SEQ =
+       expected - 1 ends the Nak episode and a newer one schedules a Nak. A
+       Nak asking for nothing is not counted in the Nak run and makes a NOP
+       flit due.
+     - nop_corrupt_idle
+   * - R3
+     - FDI-to-RDI latency of seven cycles, because whole-flit issue made beat
+       0 wait for beat 1 and a NOP flit started meanwhile delayed it further.
+     - medium
+     - The arbiter may start a flit in the cycle its beat 1 is accepted.
+       The NOP rule was changed again by P1.
+     - latency
+   * - R4
+     - An accepted Update_FC rode the third flit at best, because the DLP
+       was picked three stages before the wire.
+     - high
+     - The CRC is computed with the DLP and flag as zero, and the last stage
+       picks the DLP and corrects the CRC. P4 moved the pick to the output
+       register.
+     - throughput, throughput_w32, idle_update_fc
+   * - R5
+     - An accept and a pick of the same slot in one cycle either lose the new
+       value or leave the slot valid but out of the order queue, which is a
+       credit deadlock.
+     - high
+     - The pick takes the old value, and the accept treats the slot as
+       empty, writes and joins the tail.
+     - assertions in the DLLP store checker (a valid slot is queued exactly
+       once, fill and replace decisions), dllp_straddle. The same-cycle unit
+       test is pending.
+   * - R6
+     - On an idle link an Update_FC waited for the refresh period and then
+       an NIO flit, hundreds of cycles.
+     - high
+     - A waiting DLLP makes a NOP flit due. The refresh timer and
+       ``fdi_pl_nio_req`` cover only DLLPs that wait behind flits that cannot
+       carry them.
+     - idle_update_fc, refresh_nio
+   * - R7
+     - At ``DLLP_W`` 8 a DLLP takes two flit times and a far side sending one
+       per flit overruns ``fdi_pl_dllp``. At 16 a reload gap in the serializer
+       does the same.
+     - medium
+     - Widths 16 and 32 only, and the serializer loads the next hold in the
+       cycle the last beat of the previous one leaves.
+     - throughput, throughput_w32
+   * - R8
+     - A Retrain discarded the output FIFO and with it the DLLPs picked into
+       its flits, whose slots were already empty.
+     - medium
+     - The output FIFO keeps whole flits through Retrain, rewinds a half-sent
+       flit, and sends them before the replay.
+     - retrain_fifo
+   * - R9
+     - One adapter reset alone while the link stayed Active. Its first ack
+       retired flits it never delivered, or both ends went out of window for
+       good.
+     - high
+     - Active is requested only out of reset with link enable set. The
+       physical layer needs both requests, so one reset takes both ends to
+       Reset. P2 closed the short-reset case.
+     - reset_a, reset_b
+   * - R10
+     - The replay timer and the Nak run ran during Retrain, so on return
+       Retrain repeated forever or could never fire again.
+     - high
+     - Both are held cleared outside Active, and the run clears when a
+       Retrain is requested.
+     - nak_run_retrain
+   * - R11
+     - An Optimized_Update_FC with bit 31 set from the protocol layer became
+       a false Flit_Marker at the far end.
+     - medium
+     - The DLLP store drops and counts it under its own error class.
+     - bad_dllp_tx
+   * - R12
+     - DLLP framing by beat count was lost for good when a reset cut a DLLP
+       in half on ``fdi_lp_dllp`` or ``fdi_pl_dllp``.
+     - medium
+     - On Reset or LinkError both sides drop partial flits and DLLPs, and
+       framing restarts at the next Active.
+     - reset_a, reset_b, with DLLPs flowing. A reset that cuts a DLLP in half
+       is likely there but not forced, so a directed case is pending.
+   * - P1
+     - A protocol layer stalling between the two beats of a flit blocked
+       every NOP flit, so acks, Naks and DLLPs stopped with it.
+     - high
+     - A NOP flit may start while beat 0 of a new flit is held. The
+       priority is replay, then a complete new flit, then a NOP flit.
+     - backpressure (stalls between beats), latency
+   * - P2
+     - A reset shorter than the physical layer's reaction joined the old
+       Active session, because the adapter requested Active again before the
+       link had gone to Reset.
+     - high
+     - After reset, a cleared link enable or a LinkError the adapter's link
+       state stays Reset, and it requests Reset, until the physical layer has
+       reported Reset.
+     - pending. reset_a and reset_b hold reset for 10 to 19 cycles, longer
+       than the channel model's status delay of 2 to 3 cycles.
+   * - P3
+     - A link carrying only NOP flits never requested a Retrain however bad
+       it was, because a Nak asking for nothing is not counted in the Nak run
+       and no unacked flit can time out.
+     - medium
+     - The receive side counts the Naks its retry timer re-sends since the
+       last CRC-good flit and requests a Retrain at ``NAK_RUN``.
+     - pending. nak_run_retrain requests a Retrain on a link carrying payload
+       flits.
+   * - P4
+     - DLLPs picked before the output FIFO broke the two-flit limit under
+       ``rdi_pl_trdy`` backpressure, because up to four flits with old picks
+       waited ahead of a new Update_FC.
+     - high
+     - The pick is made when beat 0 loads the RDI output register, and the
+       FIFO holds flits with the DLP and flag zero in their CRC.
+     - pending. throughput checks the two-flit rule without backpressure, and
+       backpressure does not check it.
+   * - P5
+     - Sixteen classification rows could not map both DLLPs and
+       Optimized_Update_FCs onto sixteen slots.
+     - medium
+     - 32 rows, 0 to 15 for DLLPs and 16 to 31 for Optimized_Update_FCs.
+     - fc_replace_replay (both row kinds in use), regs
+
+The budgets held when the reviewers recomputed them: the ack loop at a
+100-cycle round trip is 122 to 124 cycles against the 128 that 64 flits last,
+goodput at a flit error rate of 1e-3 is about 94 %, the SRAM's clock-to-output
+of 0.22 ns and a ten-level XOR tree of 0.6 ns fit in 2.78 ns, and the block is
+roughly 60,000 cells.

@@ -1,0 +1,1540 @@
+Patmos-D2D interface specification
+==================================
+
+Patmos-D2D (``ptm_adapter``) is the link layer of a die-to-die adapter for
+256-byte PCIe and CXL.io flits. It takes flits from the protocol layer on FDI,
+adds a sequence number, an acknowledgement, a Data Link Layer Payload (DLP)
+and a CRC-32, and sends them to the physical layer on RDI. It keeps every flit
+in a 64-entry retry buffer until the far adapter acknowledges it and replays
+go-back-N on a Nak or a timeout. On receive it checks the CRC and the sequence
+number, delivers every flit to the protocol layer exactly once and in order,
+and forwards the DLLPs that ride in the flits on ``fdi_pl_dllp``.
+
+The block follows the DLP rules of the UCIe adapter as the notes on UCIe DLP
+and DLLP set them out (section 3, DLP bytes, and section 4, DLLP
+transmission). Those rules give no byte positions for the sequence and ack
+fields, no CRC and no DLLP type codes, so the flit layout, the CRC and the
+DLLP classification below are the house's own. The block claims no UCIe
+conformance.
+
+This document specifies what is seen at the ports and in the registers. Unit
+internals are in the architecture document.
+
+
+Parameters, clock and reset
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 10 75
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``DLLP_W``
+     - 16
+     - Width of ``fdi_lp_dllp`` and ``fdi_pl_dllp``. Only 16 and 32 are
+       supported. A DLLP takes 32 / ``DLLP_W`` beats.
+
+The block has one clock, ``clk``, near 360 MHz (2.78 ns), for FDI, RDI and
+APB. Every input is sampled at the rising edge of ``clk`` and every output
+changes only after it. There is one synchronous, active-low reset,
+``rst_n``. Configuration registers keep their values across link resets and
+return to their reset values only with ``rst_n``.
+
+No port accepts a transfer while the logic behind it is in reset. While
+``rst_n`` is low, ``fdi_pl_trdy`` and ``pready`` are low in the same cycle,
+and beats on ``fdi_lp_dllp`` and ``rdi_pl_data`` are ignored. From the first
+clock edge that samples ``rst_n`` low, ``fdi_pl_valid``,
+``fdi_pl_dllp_valid``, ``rdi_lp_valid``, ``fdi_pl_nio_req`` and ``irq`` are
+low and ``fdi_pl_state_sts`` and ``rdi_lp_state_req`` show Reset. The
+first cycle after ``rst_n`` rises is an ordinary cycle, and an APB access
+whose access phase falls in it completes normally.
+
+
+Ports
+-----
+
+Widths use ``BEAT_W`` = 1024. A "registered" output is driven from a flop,
+and an output "from flops" goes through logic whose inputs are all flops, so
+neither has a path from an input port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 7 10 59
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``fdi_lp_valid``
+     - in
+     - 1
+     - Sampled. A beat of ``fdi_lp_data`` is offered.
+   * - ``fdi_lp_data``
+     - in
+     - 1024
+     - Sampled. One 128-byte beat of a transmit flit.
+   * - ``fdi_pl_trdy``
+     - out
+     - 1
+     - Registered, forced low while ``rst_n`` is low. A beat transfers in
+       every cycle with ``fdi_lp_valid`` and ``fdi_pl_trdy`` both high.
+       It does not depend on ``fdi_lp_valid`` in the same cycle.
+   * - ``fdi_lp_dllp_valid``
+     - in
+     - 1
+     - Sampled. A beat of ``fdi_lp_dllp`` is present. There is no
+       backpressure.
+   * - ``fdi_lp_dllp``
+     - in
+     - ``DLLP_W``
+     - Sampled. One beat of a DLLP or Optimized_Update_FC, byte 0 first.
+   * - ``fdi_lp_dllp_ofc``
+     - in
+     - 1
+     - Sampled with each DLLP beat. The DLLP is an Optimized_Update_FC. It
+       must be constant over the beats of one DLLP.
+   * - ``fdi_pl_nio_req``
+     - out
+     - 1
+     - Registered. Asks the protocol layer for an NIO flit (a payload flit
+       without a Flit_Marker), see the refresh timer.
+   * - ``fdi_pl_valid``
+     - out
+     - 1
+     - Registered. A received beat is on ``fdi_pl_data``. There is no
+       backpressure.
+   * - ``fdi_pl_data``
+     - out
+     - 1024
+     - From flops. One beat of a delivered flit.
+   * - ``fdi_pl_dllp_valid``
+     - out
+     - 1
+     - Registered. A beat of a received DLLP is on ``fdi_pl_dllp``. There is
+       no backpressure.
+   * - ``fdi_pl_dllp``
+     - out
+     - ``DLLP_W``
+     - Registered. One beat of a received DLLP or Optimized_Update_FC, byte 0
+       first.
+   * - ``fdi_pl_dllp_ofc``
+     - out
+     - 1
+     - Registered. High on every beat of an Optimized_Update_FC.
+   * - ``fdi_pl_state_sts``
+     - out
+     - 2
+     - Registered. The adapter's link state, or LinkError while the physical
+       layer reports LinkError (encoding as ``ptm_link_e``).
+   * - ``rdi_lp_valid``
+     - out
+     - 1
+     - From flops. A transmit beat is on ``rdi_lp_data``.
+   * - ``rdi_lp_data``
+     - out
+     - 1024
+     - Registered (the RDI output register). One 128-byte beat of a flit.
+   * - ``rdi_pl_trdy``
+     - in
+     - 1
+     - Sampled. A beat transfers in every cycle with ``rdi_lp_valid`` and
+       ``rdi_pl_trdy`` both high.
+   * - ``rdi_pl_valid``
+     - in
+     - 1
+     - Sampled. A received beat is on ``rdi_pl_data``. There is no
+       backpressure.
+   * - ``rdi_pl_data``
+     - in
+     - 1024
+     - Sampled. One beat of a received flit.
+   * - ``rdi_pl_state_sts``
+     - in
+     - 2
+     - Sampled every cycle. The physical layer's state (``ptm_link_e``).
+   * - ``rdi_lp_state_req``
+     - out
+     - 2
+     - Registered. The state the adapter requests (Reset, Active or
+       Retrain).
+   * - ``psel``
+     - in
+     - 1
+     - Sampled. APB select.
+   * - ``penable``
+     - in
+     - 1
+     - Sampled. APB access phase.
+   * - ``pwrite``
+     - in
+     - 1
+     - Sampled. APB write.
+   * - ``paddr``
+     - in
+     - 12
+     - Sampled. APB byte address.
+   * - ``pwdata``
+     - in
+     - 32
+     - Sampled. APB write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - Sampled. APB write byte strobes, bit n for ``pwdata[8n+7:8n]``.
+   * - ``prdata``
+     - out
+     - 32
+     - Registered. APB read data, valid in the access phase.
+   * - ``pready``
+     - out
+     - 1
+     - Equal to ``rst_n``. Every access phase out of reset completes in one
+       cycle.
+   * - ``pslverr``
+     - out
+     - 1
+     - Registered error flag AND-ed with the access phase. High for an
+       access outside the register map.
+   * - ``irq``
+     - out
+     - 1
+     - From flops. OR of ``ERR_STATUS & IRQ_EN``.
+
+The state encoding on ``rdi_pl_state_sts``, ``rdi_lp_state_req`` and
+``fdi_pl_state_sts`` is 0 Reset, 1 Active, 2 Retrain, 3 LinkError. The
+adapter never requests LinkError.
+
+
+Flit layout
+-----------
+
+A flit is 256 bytes and travels as two 128-byte beats, beat 0 (bytes 0 to
+127) first. Byte n of the flit is bits 8n+7 to 8n of the 2048-bit flit, so
+beat 0 carries byte 0 in bits 7:0 and beat 1 carries byte 128 in bits 7:0.
+Multi-byte fields are little-endian. The same layout holds on ``fdi_lp_data``,
+``rdi_lp_data``, ``rdi_pl_data`` and ``fdi_pl_data``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Bytes (bits)
+     - Field
+     - Owner
+   * - 0 (7:5)
+     - Protocol bits, passed through.
+     - Protocol layer
+   * - 0 (4)
+     - DLP flag. Set when DLP holds an Optimized_Update_FC or a Flit_Marker.
+     - Protocol layer for a standard-mode Flit_Marker, adapter otherwise
+   * - 0 (3)
+     - Ack type, 0 Ack, 1 Nak.
+     - Adapter
+   * - 0 (2)
+     - Reserved, sent as 0, ignored on receive.
+     - Adapter
+   * - 0 (1:0)
+     - Flit kind: 0 payload, 1 NOP flit, 2 and 3 reserved.
+     - Adapter
+   * - 1
+     - Protocol byte, passed through.
+     - Protocol layer
+   * - 2
+     - SEQ. The sequence number of a payload flit. In a NOP flit, the last
+       sequence number assigned (next - 1).
+     - Adapter
+   * - 3
+     - ACK_SEQ. The last sequence number received in order (expected - 1).
+     - Adapter
+   * - 4 to 243
+     - Payload.
+     - Protocol layer
+   * - 244 to 247
+     - Payload. In latency-optimized mode, the Flit_Marker slot, with the
+       marker present when bit 31 (byte 247 bit 7) is set.
+     - Protocol layer
+   * - 248 to 251
+     - DLP: a DLLP, an Optimized_Update_FC or, in standard mode, a
+       Flit_Marker. DLLP byte 0 is byte 248 and DLP bit 31 is byte 251
+       bit 7.
+     - Adapter, or protocol layer for a standard-mode Flit_Marker
+   * - 252 to 255
+     - CRC-32 over bytes 0 to 251. Byte 252 holds CRC bits 7:0.
+     - Adapter
+
+The CRC is CRC-32 with the IEEE 802.3 polynomial, reflected, with initial
+value and final XOR of all ones, exactly as zlib's ``crc32`` computes it over
+the 252 bytes 0 to 251 in byte order. Every bit of bytes 0 to 251 is covered,
+the DLP flag and the DLP included.
+
+As an example, the first NOP flit after link-up with no DLLP has byte 0 = 0x01,
+SEQ = 0xFF, ACK_SEQ = 0xFF and every other covered byte zero. Its CRC is
+0x08F51DE3, so bytes 252 to 255 are E3 1D F5 08. A flit whose 252 covered
+bytes are all zero has the CRC 0xA66359F1.
+
+A NOP flit is made by the adapter. Its protocol bits, protocol byte and
+payload are zero and it is never delivered on FDI.
+
+
+DLP reading rules
+~~~~~~~~~~~~~~~~~
+
+On receive, the DLP of a CRC-good payload or NOP flit is read as follows. The
+"DLLP value" is the 32-bit little-endian word in bytes 248 to 251.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 44
+
+   * - Flag
+     - DLP
+     - Mode
+     - Meaning
+   * - 0
+     - all zero
+     - both
+     - NOP DLLP. Nothing is forwarded.
+   * - 0
+     - nonzero
+     - both
+     - DLLP. Classified with rows 0 to 15.
+   * - 1
+     - all zero
+     - both
+     - Malformed. Dropped and counted (``CNT_DLP_FLAG_ZERO``).
+   * - 1
+     - nonzero, bit 31 clear
+     - both
+     - Optimized_Update_FC. Classified with rows 16 to 31.
+   * - 1
+     - bit 31 set
+     - standard
+     - Flit_Marker. Delivered in ``fdi_pl_data`` with its flit, if the flit
+       is accepted. Never forwarded on ``fdi_pl_dllp``.
+   * - 1
+     - bit 31 set
+     - latency-optimized
+     - Malformed. Dropped and counted (``CNT_LO_DLP_MARKER``). The flit is
+       still handled as its sequence number says.
+
+In latency-optimized mode the Flit_Marker is in bytes 244 to 247 and passes to
+``fdi_pl_data`` with the payload. A NOP flit is never delivered, so a
+Flit_Marker DLP in a NOP flit is dropped with the flit, as it is in a
+duplicate. Because bit 31 tells a Flit_Marker from an Optimized_Update_FC,
+the adapter never sends an Optimized_Update_FC with bit 31 set.
+
+
+Transfers on the ports
+----------------------
+
+Flits on FDI transmit
+~~~~~~~~~~~~~~~~~~~~~
+
+A beat transfers in each cycle with ``fdi_lp_valid`` and ``fdi_pl_trdy``
+high. Beats alternate beat 0, beat 1, counted from the first beat after the
+adapter's link state leaves Reset for Active. The protocol layer may leave any
+number of cycles between beats, including between the two beats of one flit.
+``fdi_pl_trdy`` is low while ``rst_n`` is low and while the adapter's link
+state is not Active. In Active it follows the room in the ingress buffer, which
+holds two flits. When the link state enters Reset a partial flit is dropped
+and the beat count restarts at the next Active. Retrain keeps a partial flit
+and the beat count.
+
+The adapter ignores, and overwrites on RDI, the fields it owns: byte 0 bits
+3:0, SEQ, ACK_SEQ and the CRC bytes. The DLP flag and the DLP bytes are
+handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Mode
+     - Flag and DLP from FDI
+     - Action
+   * - standard
+     - flag 0
+     - Ordinary flit. The adapter fills the DLP.
+   * - standard
+     - flag 1, DLP bit 31 set
+     - Flit_Marker flit. Its DLP and flag are kept, stored in the retry buffer
+       and sent with every copy of the flit. It carries no DLLP. Counted in
+       ``CNT_FDI_MARKER``.
+   * - standard
+     - flag 1, DLP bit 31 clear
+     - Bad marker flag. The flag is cleared, the DLP is treated as free and
+       the adapter fills it. Counted in ``CNT_FDI_MARKER_FLAG_BAD``, class
+       ``ERR_FDI_MARKER_FLAG``.
+   * - latency-optimized
+     - flag 0
+     - Ordinary flit. A Flit_Marker is present when byte 247 bit 7 is set
+       (counted in ``CNT_FDI_MARKER``). The adapter fills the DLP.
+   * - latency-optimized
+     - flag 1
+     - Wrong-mode flag. The flag is cleared and the adapter fills the DLP.
+       Counted in ``CNT_FDI_WRONG_MODE``, class ``ERR_FDI_WRONG_MODE``.
+       The marker slot is examined as for flag 0.
+
+Every flit whose beat 1 transfers is counted in ``CNT_FDI_FLIT_IN``.
+
+DLLPs on FDI transmit
+~~~~~~~~~~~~~~~~~~~~~
+
+A DLLP is 32 bits and takes 32 / ``DLLP_W`` beats, in cycles with
+``fdi_lp_dllp_valid`` high. The first beat carries bits ``DLLP_W``-1 to 0
+(byte 0 in bits 7:0). The protocol layer may leave any number of cycles
+between beats of one DLLP, and the partial DLLP is kept. Beats are counted
+from the first beat after the link state leaves Reset. Beats are ignored
+while ``rst_n`` is low and while the link state is Reset, and a partial DLLP
+is dropped when the link state enters Reset. A DLLP is accepted at the clock
+edge after the one that samples its last beat. In the cycle between the two
+it is checked and classified, with the classification rows as they are in
+that cycle. Every accepted DLLP is counted in ``CNT_DLLP_TX_IN`` whatever
+happens to it next. A DLLP whose accept edge falls in link state Reset is
+dropped without a count.
+
+Flits on FDI receive
+~~~~~~~~~~~~~~~~~~~~
+
+A delivered flit appears as beat 0 and beat 1 on ``fdi_pl_data`` in two
+consecutive cycles with ``fdi_pl_valid`` high. There may be idle cycles
+between flits. A delivery that has started always completes, except when
+``rst_n`` falls. Only flits accepted in sequence are delivered, and each one
+exactly once.
+
+``fdi_pl_data`` carries the flit as received except for these fields, which
+are zero: byte 0 bits 3:0, SEQ, ACK_SEQ and the CRC bytes. The DLP bytes and
+the DLP flag are also zero unless the flit carries a standard-mode Flit_Marker.
+In latency-optimized mode bytes 244 to 247 are payload and pass unchanged.
+
+DLLPs on FDI receive
+~~~~~~~~~~~~~~~~~~~~
+
+A forwarded DLLP or Optimized_Update_FC appears on ``fdi_pl_dllp`` in
+32 / ``DLLP_W`` consecutive cycles with ``fdi_pl_dllp_valid`` high, byte 0
+first, the same beat order as on transmit. ``fdi_pl_dllp_ofc`` is high on
+every beat of an Optimized_Update_FC and low on every beat of a DLLP. The next
+DLLP may start in the cycle after the last beat of the previous one. A NOP
+DLLP (all zero) is never forwarded. When the link state enters Reset a DLLP
+being forwarded is cut off and the next one starts from byte 0.
+
+RDI transmit
+~~~~~~~~~~~~
+
+A beat transfers in each cycle with ``rdi_lp_valid`` and ``rdi_pl_trdy``
+high. Once ``rdi_lp_valid`` is high it stays high, with ``rdi_lp_data``
+unchanged, until the beat transfers or the link leaves Active.
+``rdi_lp_valid`` is high only while the adapter's link state is Active.
+Beats alternate beat 0, beat 1 from each entry into Active, because a flit
+whose beat 0 has left when the link leaves Active is sent again from beat 0.
+The adapter may leave idle cycles between beats and between flits. With
+``rdi_pl_trdy`` held high it sends a flit every two cycles when it has flits
+to send.
+
+RDI receive
+~~~~~~~~~~~
+
+A beat is taken in each cycle with ``rdi_pl_valid`` high while the adapter's
+link state is Active or Retrain, because beats that were already on the wire
+when the link entered Retrain may still arrive. Beats in link state Reset are
+ignored. Beats are counted beat 0, beat 1 from each entry into Active. A flit
+of which only beat 0 has arrived when the count restarts, or when the link
+state enters Reset, is discarded and counted in ``CNT_RX_PARTIAL_DROP``. The
+physical layer may leave any number of cycles between beats.
+
+Assumptions on the physical layer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adapter relies on these rules, and the testbench's channel model keeps
+them:
+
+* ``rdi_pl_trdy`` is high only while ``rdi_pl_state_sts`` reports Active.
+* ``rdi_pl_valid`` is high only while ``rdi_pl_state_sts`` reports Active or
+  Retrain, and is low in the first cycle of Active after Reset or Retrain.
+  The adapter's link state follows ``rdi_pl_state_sts`` one cycle late, so a
+  beat in that cycle would be lost.
+* The link reports Active only while the adapters at both ends request
+  Active. A Reset or LinkError request at either end takes both ends to Reset
+  or LinkError.
+* Retrain, requested by either end, lasts some cycles and returns to Active
+  if both ends still request it.
+
+
+Link states
+-----------
+
+The adapter keeps its own link state, which is Reset, Active or Retrain and
+is shown in ``STATUS`` and on ``fdi_pl_state_sts``. It is Reset after
+``rst_n``, after link enable (``CTRL`` bit 0) is cleared, and after the
+physical layer reports LinkError. In each of these cases it stays Reset until
+``rdi_pl_state_sts`` has reported Reset, and only then follows
+``rdi_pl_state_sts``: Reset gives Reset, Active gives Active, Retrain gives
+Retrain, and LinkError gives Reset again with the same rule. The link state
+follows the sampled ``rdi_pl_state_sts`` one cycle late.
+
+``rdi_lp_state_req`` is set as follows, in priority order:
+
+#. Reset while ``rst_n`` is low, while link enable is clear, and while the
+   link state is held in Reset waiting for the physical layer to report
+   Reset.
+#. Retrain from the cycle after a retrain request (see `Retrain requests`_)
+   while ``rdi_pl_state_sts`` reports Active, so until the cycle after it
+   first reports another state. A request is made only while it reports
+   Active.
+#. Active otherwise.
+
+So software loads the mode, timers and classification table before it sets
+link enable. ``fdi_pl_state_sts`` equals the link state, except that it
+shows LinkError while the physical layer reports LinkError.
+
+While the link state is Reset every unit is held flushed: the ingress buffer,
+the retry buffer, the output buffer, the DLLP slots and holds, and the
+sequence state (next sequence 0, acked 255, expected 0, no Nak pending).
+
+The mode (``CTRL`` bit 1, 0 standard, 1 latency-optimized) is sampled into
+the active mode (``STATUS`` bit 4) when the link state goes from Reset to
+Active. A mode write therefore takes effect at the next link-up. Both
+adapters of a link must be programmed to the same mode. A mismatch shows up as
+counted malformed DLPs and markers.
+
+Link events
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Event
+     - Transmit side
+     - Receive side
+   * - Link state enters Reset (``rst_n``, link enable cleared, Reset or
+       LinkError reported)
+     - Flush ingress buffer, retry buffer, output buffer and DLLP slots.
+       Next sequence 0, acked 255. Flits discarded are counted
+       (``CNT_FDI_FLUSH_FLITS`` for the ingress buffer, a partial flit
+       included, ``CNT_TX_FLUSH_FLITS`` for unacked flits).
+     - Flush beat assembly and DLLP holds. Expected sequence 0, no Nak
+       pending, Nak timers and run counts cleared.
+   * - Active to Retrain
+     - Stop starting flits. The output buffer keeps its whole flits, and a
+       flit whose beat 0 has left is sent again from beat 0, with the DLP it
+       already has. Slots and retry buffer are kept. The replay timer and the
+       Nak-run count are held cleared until Active.
+     - Keep the expected sequence. Beats still arriving are checked and
+       their acks and DLPs used, but no Nak is scheduled, and Nak state and
+       the Nak retry timer are held cleared.
+   * - Retrain to Active
+     - First send the flits held in the output buffer, then replay every
+       unacked flit from acked + 1, then resume. Restart the replay timer.
+     - Restart the beat count. Discard and count a half-received flit.
+
+Reset of one adapter
+~~~~~~~~~~~~~~~~~~~~
+
+When one adapter is reset alone in mid-traffic, its ``rdi_lp_state_req``
+shows Reset from the first edge that samples ``rst_n`` low, and the physical
+layer takes the link to Reset at both ends a few cycles later. The other
+adapter sees Reset, enters link state Reset and flushes, counting the flits it
+discards. The reset adapter comes out of ``rst_n`` with link enable clear and
+requests Reset until software sets link enable. Once both request Active, the
+physical layer trains and both ends start a new session at sequence 0 with
+empty buffers. Flits and DLLPs that were in flight in the old session are lost
+at both ends, and the protocol layers see Reset on ``fdi_pl_state_sts``.
+Exactly-once, in-order delivery holds within each session. An adapter never
+joins an Active link without the physical layer having reported Reset to it
+first.
+
+
+Transmit
+--------
+
+Flit arbitration
+~~~~~~~~~~~~~~~~
+
+The adapter starts whole flits on its transmit path, one every two cycles at
+most, in this priority order:
+
+#. A pending replay.
+#. A complete new flit from FDI, if fewer than 64 flits are unacked. A flit
+   is complete when beat 0 is held and beat 1 is held or being accepted in
+   the same cycle.
+#. A NOP flit, if one is due.
+
+A NOP flit is due when a Nak is requested, when an ack has been owed for
+``ACK_DELAY`` cycles with no flit started, when a DLLP is waiting in a slot, or after a Nak that
+asked for nothing (see the ack and Nak table). A NOP flit may start while beat
+0 of a new flit is held and its beat 1 has not arrived, so a protocol layer
+that stalls between beats never holds up acks, Naks or DLLPs. Flits are
+started only in link state Active and only when the output buffer has room for
+them, so ``rdi_pl_trdy`` backpressure stops new starts without losing
+anything.
+
+Sequence numbers and the retry buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sequence numbers are 8 bits and wrap. ``next`` is the next to assign (0 after
+Reset) and ``acked`` the last acknowledged (255 after Reset). A new payload
+flit gets SEQ = ``next`` and is stored in the retry buffer, as the protocol
+layer gave it, until it is retired. At most 64 flits are unacked, that is
+(``next`` - ``acked`` - 1) mod 256 never exceeds 64. NOP flits are never
+stored and carry SEQ = ``next`` - 1.
+
+Every flit, new, replayed or NOP, gets fresh adapter fields when it is
+started: flit kind, SEQ, ack type and ACK_SEQ = expected - 1 as the receive
+side holds it at that moment. A replayed flit gets a fresh DLP exactly like a
+new one. Only a standard-mode Flit_Marker comes from the retry buffer.
+
+The ack type is Nak in a flit that carries a requested Nak, and Ack
+otherwise. A Nak also acknowledges everything up to its ACK_SEQ.
+
+DLLP store
+~~~~~~~~~~
+
+Every accepted DLLP from ``fdi_lp_dllp`` is checked in this order, and the
+first rule that applies decides:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Condition
+     - Action
+   * - ``fdi_lp_dllp_ofc`` changed between the beats of the DLLP
+     - Drop. ``CNT_DLLP_TX_OFC_CHANGE``, ``ERR_DLLP_TX_OFC_CHANGE``.
+   * - All 32 bits zero
+     - Drop. ``CNT_DLLP_TX_ZERO``, ``ERR_DLLP_TX_ZERO``.
+   * - Optimized_Update_FC with bit 31 set
+     - Drop. ``CNT_DLLP_TX_OFC_BIT31``, ``ERR_DLLP_TX_OFC_BIT31``.
+   * - No valid row of its kind matches
+     - Drop. ``CNT_DLLP_TX_UNCLASSIFIED``, ``ERR_DLLP_TX_UNCLASSIFIED``.
+   * - Slot empty
+     - Store, join the tail of the order queue.
+   * - Slot waiting, row has replace set
+     - Overwrite the waiting value, keep its place in the queue.
+       ``CNT_DLLP_TX_REPLACED``.
+   * - Slot waiting, row has replace clear
+     - Drop the new DLLP. ``CNT_DLLP_TX_DROP_NOREPLACE``,
+       ``ERR_DLLP_TX_DROP``.
+
+Classification uses byte 0 of the DLLP (bits 7:0). A DLLP with
+``fdi_lp_dllp_ofc`` low is looked up in rows 0 to 15 (``PTM_DCLS(0)`` to
+``PTM_DCLS(15)``), an Optimized_Update_FC in rows 16 to 31. A row hits when it
+is valid and (byte 0 AND mask) equals (match AND mask). The lowest-numbered
+hitting row of the kind decides the slot (0 to 15) and the replace flag. An
+Update_FC and the Optimized_Update_FC of the same type may be sent to the same
+slot, and then the newest wins whatever its format. A slot holds 32 bits and
+the Optimized_Update_FC bit.
+
+The order queue holds the waiting slots, oldest first. The slot at its head
+is the one the next flit takes.
+
+DLP insertion and the commit point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DLP of a flit is chosen at the clock edge that loads its beat 0 into the
+RDI output register, that is, the edge after which beat 0 is first driven on
+``rdi_lp_data``. At that edge the flit takes the head of the order queue and
+the slot is emptied. This pick is the commit point. A value the
+slot accepts afterwards waits for a later flit. If no slot is waiting, the
+flit carries a NOP DLLP (all zero). A flit carrying an Optimized_Update_FC has
+the DLP flag set. A standard-mode Flit_Marker flit takes nothing. A flit that
+is rewound by Retrain keeps the DLP it took and is not picked again.
+
+Every flit that takes a DLLP is counted in ``CNT_DLLP_TX_SENT``.
+
+DLLPs are not stored in the retry buffer and are not replayed. A DLLP whose
+flit is corrupted on the link is lost, and the protocol layer's periodic
+updates make good for it.
+
+The store keeps these rules:
+
+* A slot never sends a value older than one it has accepted.
+* A waiting slot is always in the order queue, exactly once.
+* A DLLP that is stored in an empty slot while no older DLLP is waiting,
+  with the link Active, is carried by one of the first two flits whose beat 0
+  is first driven on ``rdi_lp_data`` after the clock edge that samples the
+  DLLP's last beat on ``fdi_lp_dllp``. Standard-mode Flit_Marker flits are
+  not counted. The rule holds under any ``rdi_pl_trdy`` backpressure.
+
+Refresh timer
+~~~~~~~~~~~~~
+
+The refresh timer covers DLLPs that wait while flits leave that cannot carry
+them (a run of standard-mode Flit_Marker flits). Every slot keeps the time
+since it was filled, and a replacement keeps that time. When the slot at the
+head of the order queue has waited ``REFRESH`` cycles, ``fdi_pl_nio_req``
+rises and stays high until the next pick. Each rise is counted in
+``CNT_NIO_REQ``. The protocol layer answers with an NIO flit, which takes the
+waiting DLLP. After that pick the request rises again at once if the new head
+has also waited ``REFRESH`` cycles.
+
+Flit_Marker on transmit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In standard mode a Flit_Marker flit keeps its own DLP and flag on every copy,
+first transmission and replays alike, and no DLLP rides in it. In
+latency-optimized mode the marker is payload (bytes 244 to 247), is stored
+and replayed with the payload, and the flit takes a DLLP as any other does.
+
+
+Receive
+-------
+
+CRC check and sequence window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adapter acts on no field of a flit before its CRC is checked. A CRC-bad
+flit is counted in ``CNT_RX_CRC_BAD`` (class ``ERR_RX_CRC``) and schedules a
+Nak if none is pending. Nothing else in it is used.
+
+For a CRC-good flit, with d = (SEQ - expected) mod 256:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Action
+   * - payload, d = 0
+     - Accept. Deliver on FDI, expected + 1, close a Nak episode, ack owed.
+       ``CNT_RX_FLIT_ACCEPT``.
+   * - payload, d in 192 to 255
+     - Duplicate (behind by 1 to 64). Discard, ack owed.
+       ``CNT_RX_DUPLICATE``.
+   * - payload, d in 1 to 63, Nak pending
+     - Go-back-N fill. Discard. ``CNT_RX_GBN_FILL``.
+   * - payload, d in 1 to 63, no Nak pending
+     - Lost flit. Discard, schedule a Nak. ``CNT_RX_SEQ_GAP``,
+       ``ERR_RX_SEQ_GAP``.
+   * - payload, d in 64 to 191
+     - Out of window. Discard, schedule a Nak if none is pending.
+       ``CNT_RX_OUT_OF_WINDOW``, ``ERR_RX_OUT_OF_WINDOW``.
+   * - NOP flit, d = 255 (SEQ = expected - 1)
+     - The sender has nothing newer. Close a Nak episode.
+   * - NOP flit, d in 0 to 63
+     - The sender's newest flits were lost. Schedule a Nak if none is
+       pending.
+   * - NOP flit, d in 64 to 254
+     - Discard. ``CNT_RX_NOP_SEQ_BAD``, ``ERR_RX_NOP_SEQ``.
+   * - reserved flit kind (2 or 3)
+     - Discard the whole flit, its ack fields and DLP included.
+       ``CNT_RX_KIND_RSVD``, ``ERR_RX_KIND_RSVD``.
+
+Every CRC-good flit is counted in ``CNT_RX_FLIT_GOOD``. For every CRC-good
+payload or NOP flit, whatever the sequence outcome, the ack type and ACK_SEQ
+go to the transmit side and the DLP goes to DLP receive, because a replayed or
+NOP flit carries a DLP picked fresh. A Flit_Marker belongs to its flit and is
+delivered only with an accepted flit.
+
+Nak scheduling and Nak retry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Scheduling a Nak opens a Nak episode, is counted in ``CNT_RX_NAK_SCHED`` and
+requests a Nak from the transmit side. The request stays until a flit carrying
+it is started. The Nak carries ACK_SEQ = expected - 1. One Nak is sent per
+episode. While the episode is open, further errors schedule nothing. Naks are
+scheduled only in link state Active.
+
+After the Nak is sent, a Nak retry timer counts while the episode stays open
+and the link is Active. When it reaches ``NAK_RETRY`` the Nak is requested
+again (``CNT_RX_NAK_RETRY``) and the timer restarts when that Nak is sent. The
+episode closes when a payload flit is accepted, when a NOP flit with SEQ =
+expected - 1 arrives, and when the link state leaves Active.
+
+The receive side counts the Naks it re-sends on its retry timer since the last
+CRC-good flit. When that count reaches ``NAK_RUN`` it asks for a Retrain
+(``CNT_RETRAIN_RX``, ``ERR_RETRAIN``) and clears the count. The count is
+cleared by every CRC-good flit and outside Active.
+
+An ack is owed after an accepted or duplicate flit, and stays owed until a
+flit carrying ACK_SEQ is started. If the two happen in the same cycle the ack
+stays owed.
+
+DLLP holds and pl_dllp
+~~~~~~~~~~~~~~~~~~~~~~
+
+A received DLLP or Optimized_Update_FC (see `DLP reading rules`_) is
+classified through the same table as on transmit (rows 0 to 15 for DLLPs, 16
+to 31 for Optimized_Update_FCs) and goes to the hold the row names, with the
+same rules as the transmit slots:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Condition
+     - Action
+   * - No valid row of its kind matches
+     - Drop. ``CNT_DLLP_RX_UNCLASSIFIED``, ``ERR_DLLP_RX_UNCLASSIFIED``.
+   * - Hold empty
+     - Store, join the tail of the hold order queue.
+   * - Hold waiting, row has replace set
+     - Overwrite, keep the place in the queue. ``CNT_DLLP_RX_REPLACED``.
+   * - Hold waiting, row has replace clear
+     - Drop the new one. ``CNT_DLLP_RX_DROP_NOREPLACE``,
+       ``ERR_DLLP_RX_DROP``.
+
+Holds are sent on ``fdi_pl_dllp`` oldest first. A hold is emptied when its
+first beat is loaded into the output register, and each DLLP is counted in
+``CNT_DLLP_RX_FWD`` when its last beat is driven. Every Flit_Marker delivered
+with an accepted flit, in either mode, is counted in ``CNT_MARKER_RX``.
+
+At ``DLLP_W`` = 16 a DLLP takes two cycles, one flit time, and at 32 it takes
+one, so the holds keep up with a far side that sends a DLLP in every flit.
+
+
+Ack, Nak, replay and retrain
+----------------------------
+
+Received acks and Naks
+~~~~~~~~~~~~~~~~~~~~~~
+
+For a received ack or Nak with sequence a, let u = (``next`` - 1 -
+``acked``) mod 256 be the number of unacked flits and r = (a - ``acked``) mod
+256. "Retire up to a" makes a the new ``acked``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Type
+     - r
+     - Action
+   * - Ack
+     - 0 to u
+     - Retire up to a (nothing if r = 0).
+   * - Ack
+     - u + 1 to 255
+     - Ignore. ``CNT_ACK_BAD``, ``ERR_ACK_BAD``.
+   * - Nak
+     - 0 to u - 1
+     - Retire up to a, replay from a + 1. Counts toward the Nak run.
+   * - Nak
+     - u
+     - Retire up to a. Nothing to replay. ``CNT_NAK_NOOP``, not counted
+       toward the Nak run. A NOP flit becomes due, so that its SEQ closes the
+       far side's Nak episode.
+   * - Nak
+     - 192 to 255 (a already retired)
+     - Replay from ``acked`` + 1 and count toward the Nak run. If no flit is
+       unacked, a NOP flit becomes due instead. ``CNT_NAK_RETIRED``,
+       ``ERR_NAK_RETIRED``.
+   * - Nak
+     - u + 1 to 191
+     - Ignore. ``CNT_ACK_BAD``, ``ERR_ACK_BAD``.
+
+Every received Nak, whatever its row, is counted in ``CNT_NAK_RX``. Each
+replay that starts is counted in ``CNT_REPLAY`` and each replayed flit
+in ``CNT_TX_FLIT_REPLAY``. A replay sends every flit from its start sequence
+to ``next`` - 1 in order. New flits, NOP flits and replayed flits started are
+counted in ``CNT_TX_FLIT_NEW``, ``CNT_TX_FLIT_NOP`` and ``CNT_TX_FLIT_REPLAY``.
+``STATUS`` bit 6 is high while a replay is in progress.
+
+Replay timer
+~~~~~~~~~~~~
+
+The replay timer counts in link state Active while at least one flit is
+unacked. It restarts on every retirement and when a replay starts, and is held
+cleared outside Active. When it reaches ``REPLAY_TIMEOUT`` the adapter replays
+from ``acked`` + 1 (``CNT_REPLAY_TIMEOUT``, ``ERR_REPLAY_TIMEOUT``), and the
+timeout counts toward the Nak run.
+
+Retrain requests
+~~~~~~~~~~~~~~~~
+
+The Nak-run count counts the Naks that start a replay and the replay
+timeouts since the last retirement. A retirement clears it, and a Nak that
+retires flits and starts a replay leaves it at 1. When it reaches ``NAK_RUN``
+the adapter asks for a Retrain (``CNT_RETRAIN_TX``, ``ERR_RETRAIN``) and
+clears the count. The count then stays at zero until the link leaves Active,
+and it is held cleared outside Active.
+
+A retrain request from either source (the Nak run above or the receive side's
+Nak retry run) sets ``rdi_lp_state_req`` to Retrain as described under
+`Link states`_. ``STATUS`` bit 5 shows it.
+
+Timers and thresholds
+~~~~~~~~~~~~~~~~~~~~~
+
+All periods are in ``clk`` cycles. A written value applies from the next
+cycle, also to a timer that is already running. Software must not program 0
+into a timer or threshold register, and the behavior is then not specified.
+The reset values of ``NAK_RETRY`` and ``REPLAY_TIMEOUT`` exceed the ack loop
+at a 100-cycle round trip (about 125 cycles), with the replay timeout the
+longer. A port-level check of a period allows a tolerance of 8 cycles for the
+pipeline between the port and the timer.
+
+
+Bad input
+---------
+
+Every bad input has a defined action, a counter and no hang. Each error class
+also sets its ``ERR_STATUS`` bit and may be logged in ``ERR_LOG``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 20 16
+
+   * - Input
+     - Action
+     - Counter
+     - Error class
+   * - CRC-bad flit on RDI
+     - Discard, schedule a Nak if none is pending
+     - ``CNT_RX_CRC_BAD``
+     - ``ERR_RX_CRC``
+   * - CRC-good payload flit, d in 1 to 63, no Nak pending
+     - Discard, schedule a Nak
+     - ``CNT_RX_SEQ_GAP``
+     - ``ERR_RX_SEQ_GAP``
+   * - CRC-good payload flit out of window (d in 64 to 191)
+     - Discard, schedule a Nak if none is pending
+     - ``CNT_RX_OUT_OF_WINDOW``
+     - ``ERR_RX_OUT_OF_WINDOW``
+   * - CRC-good NOP flit, d in 64 to 254
+     - Discard
+     - ``CNT_RX_NOP_SEQ_BAD``
+     - ``ERR_RX_NOP_SEQ``
+   * - CRC-good flit of reserved kind
+     - Discard whole flit
+     - ``CNT_RX_KIND_RSVD``
+     - ``ERR_RX_KIND_RSVD``
+   * - Half-received flit when the beat count restarts or the link state
+       enters Reset
+     - Discard
+     - ``CNT_RX_PARTIAL_DROP``
+     - none
+   * - Ack for an unsent or retired sequence, Nak for an unsent sequence
+     - Ignore
+     - ``CNT_ACK_BAD``
+     - ``ERR_ACK_BAD``
+   * - Nak for a sequence already retired
+     - Replay from ``acked`` + 1
+     - ``CNT_NAK_RETIRED``
+     - ``ERR_NAK_RETIRED``
+   * - Replay timeout
+     - Replay from ``acked`` + 1
+     - ``CNT_REPLAY_TIMEOUT``
+     - ``ERR_REPLAY_TIMEOUT``
+   * - Nak run or Nak retry run reaches ``NAK_RUN``
+     - Request Retrain
+     - ``CNT_RETRAIN_TX`` or ``CNT_RETRAIN_RX``
+     - ``ERR_RETRAIN``
+   * - Unclassified DLLP or Optimized_Update_FC on ``fdi_lp_dllp``
+     - Drop
+     - ``CNT_DLLP_TX_UNCLASSIFIED``
+     - ``ERR_DLLP_TX_UNCLASSIFIED``
+   * - DLLP for a waiting slot whose row forbids replacement
+     - Drop the new DLLP
+     - ``CNT_DLLP_TX_DROP_NOREPLACE``
+     - ``ERR_DLLP_TX_DROP``
+   * - All-zero DLLP on ``fdi_lp_dllp``
+     - Drop
+     - ``CNT_DLLP_TX_ZERO``
+     - ``ERR_DLLP_TX_ZERO``
+   * - Optimized_Update_FC with bit 31 set on ``fdi_lp_dllp``
+     - Drop
+     - ``CNT_DLLP_TX_OFC_BIT31``
+     - ``ERR_DLLP_TX_OFC_BIT31``
+   * - ``fdi_lp_dllp_ofc`` changing within a DLLP
+     - Drop
+     - ``CNT_DLLP_TX_OFC_CHANGE``
+     - ``ERR_DLLP_TX_OFC_CHANGE``
+   * - Unclassified received DLLP or Optimized_Update_FC
+     - Drop
+     - ``CNT_DLLP_RX_UNCLASSIFIED``
+     - ``ERR_DLLP_RX_UNCLASSIFIED``
+   * - Received DLLP for a waiting hold whose row forbids replacement
+     - Drop the new one
+     - ``CNT_DLLP_RX_DROP_NOREPLACE``
+     - ``ERR_DLLP_RX_DROP``
+   * - Header bit 4 (DLP flag) set over an all-zero DLP
+     - Drop the DLP, handle the flit normally
+     - ``CNT_DLP_FLAG_ZERO``
+     - ``ERR_DLP_FLAG_ZERO``
+   * - Flit_Marker in the DLP in latency-optimized mode
+     - Drop the DLP, handle the flit normally
+     - ``CNT_LO_DLP_MARKER``
+     - ``ERR_LO_DLP_MARKER``
+   * - Standard mode, DLP flag set on FDI with DLP bit 31 clear
+     - Clear the flag, fill the DLP
+     - ``CNT_FDI_MARKER_FLAG_BAD``
+     - ``ERR_FDI_MARKER_FLAG``
+   * - Latency-optimized mode, DLP flag set on FDI (marker flag in the wrong
+       mode)
+     - Clear the flag, fill the DLP
+     - ``CNT_FDI_WRONG_MODE``
+     - ``ERR_FDI_WRONG_MODE``
+   * - APB access outside the map or not word-aligned
+     - ``pslverr``, read data 0, no write
+     - none
+     - none
+   * - APB write to a read-only register
+     - Ignored, no error
+     - none
+     - none
+
+Duplicates, go-back-N fills, replays, replaced DLLPs and Naks are part of
+normal operation on a noisy link. They are counted but raise no error class.
+
+
+Registers
+---------
+
+APB access
+~~~~~~~~~~
+
+The slave follows APB with byte strobes. A transfer is a setup phase (``psel``
+high, ``penable`` low) followed by an access phase (``psel`` and ``penable``
+high). Out of reset ``pready`` is high, so the access phase lasts one cycle.
+A read returns the register as it was in the setup-phase cycle. A write takes
+effect at the edge that ends the access phase. In a write, byte lanes whose
+``pstrb`` bit is clear are left unchanged, except where a table below says
+that any write acts on the whole register. ``pslverr`` is high in the access
+phase of a transfer to an address outside the map below, including addresses
+that are not word-aligned. Such a read returns 0 and such a write changes
+nothing. While ``rst_n`` is low ``pready`` is low and no transfer completes. A
+transfer held across the end of reset completes in the first cycle after
+reset.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 10 58
+
+   * - Address
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x50544D01.
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Bit 0 link enable (reset 0). Bit 1 mode, 0 standard, 1
+       latency-optimized (reset 0). Other bits read 0.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - See below.
+   * - 0x00C
+     - ``IRQ_EN``
+     - RW
+     - Bit n enables error class n onto ``irq``, bits 19:0 (reset 0).
+   * - 0x010
+     - ``ERR_STATUS``
+     - W1C
+     - Bit n is set by error class n and stays set until software writes
+       1 to it. Bits 19:0 (reset 0).
+   * - 0x014
+     - ``ERR_LOG``
+     - RO, any write clears
+     - The first error since ``ERR_LOG`` was last written, see below
+       (reset 0).
+   * - 0x020
+     - ``ACK_DELAY``
+     - RW
+     - Bits 15:0, cycles an ack may wait before a NOP flit is due
+       (reset 16).
+   * - 0x024
+     - ``NAK_RETRY``
+     - RW
+     - Bits 15:0, Nak retry period (reset 160).
+   * - 0x028
+     - ``REPLAY_TIMEOUT``
+     - RW
+     - Bits 15:0, replay timeout (reset 240).
+   * - 0x02C
+     - ``REFRESH``
+     - RW
+     - Bits 15:0, refresh period for waiting DLLPs (reset 256).
+   * - 0x030
+     - ``NAK_RUN``
+     - RW
+     - Bits 7:0, Nak-run and Nak-retry-run threshold for a Retrain
+       request (reset 8).
+   * - 0x100 + 4n
+     - counter n
+     - RO, any write clears
+     - Counter n of the counter table, n = 0 to 45 (reset 0).
+   * - 0x200 + 4n
+     - ``PTM_DCLS(n)``
+     - RW
+     - Classification row n, n = 0 to 31 (reset 0, row invalid).
+
+Bits not listed read 0 and ignore writes.
+
+STATUS
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bits
+     - Field
+   * - 1:0
+     - The physical layer's state (``rdi_pl_state_sts``).
+   * - 3:2
+     - The adapter's link state.
+   * - 4
+     - Active mode, 1 latency-optimized.
+   * - 5
+     - Retrain requested (``rdi_lp_state_req`` shows Retrain).
+   * - 6
+     - Replay in progress.
+
+Errors and interrupt
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 60
+
+   * - Class
+     - Name
+     - Raised by
+   * - 0
+     - ``ERR_RX_CRC``
+     - CRC-bad flit
+   * - 1
+     - ``ERR_RX_SEQ_GAP``
+     - Payload flit ahead by 1 to 63 with no Nak pending
+   * - 2
+     - ``ERR_RX_OUT_OF_WINDOW``
+     - Payload flit out of window
+   * - 3
+     - ``ERR_RX_NOP_SEQ``
+     - NOP flit with a bad SEQ
+   * - 4
+     - ``ERR_RX_KIND_RSVD``
+     - Reserved flit kind
+   * - 5
+     - ``ERR_ACK_BAD``
+     - Ack or Nak ignored as outside the window
+   * - 6
+     - ``ERR_NAK_RETIRED``
+     - Nak for a retired sequence
+   * - 7
+     - ``ERR_REPLAY_TIMEOUT``
+     - Replay timer expiry
+   * - 8
+     - ``ERR_RETRAIN``
+     - Retrain request from either source
+   * - 9
+     - ``ERR_DLLP_TX_UNCLASSIFIED``
+     - Unclassified DLLP on transmit
+   * - 10
+     - ``ERR_DLLP_TX_DROP``
+     - Transmit DLLP dropped, replacement not allowed
+   * - 11
+     - ``ERR_DLLP_TX_ZERO``
+     - All-zero DLLP on transmit
+   * - 12
+     - ``ERR_DLLP_TX_OFC_BIT31``
+     - Optimized_Update_FC with bit 31 set on transmit
+   * - 13
+     - ``ERR_DLLP_TX_OFC_CHANGE``
+     - ``fdi_lp_dllp_ofc`` changed within a DLLP
+   * - 14
+     - ``ERR_DLLP_RX_UNCLASSIFIED``
+     - Unclassified received DLLP
+   * - 15
+     - ``ERR_DLLP_RX_DROP``
+     - Received DLLP dropped, replacement not allowed
+   * - 16
+     - ``ERR_DLP_FLAG_ZERO``
+     - DLP flag over an all-zero DLP
+   * - 17
+     - ``ERR_LO_DLP_MARKER``
+     - Flit_Marker in the DLP in latency-optimized mode
+   * - 18
+     - ``ERR_FDI_MARKER_FLAG``
+     - Standard-mode marker flag with DLP bit 31 clear
+   * - 19
+     - ``ERR_FDI_WRONG_MODE``
+     - Marker flag on FDI in latency-optimized mode
+
+``irq`` is the OR of ``ERR_STATUS & IRQ_EN`` and follows both registers in
+the cycle after they change.
+
+``ERR_LOG`` holds the first error since it was last written:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Contents
+   * - 31
+     - valid
+     - An error has been logged.
+   * - 20:16
+     - class
+     - Error class number.
+   * - 15:8
+     - log_seq
+     - For classes 0 to 4, the received SEQ (as received, even for a
+       CRC-bad flit). For classes 5 and 6, the received ACK_SEQ. Zero for
+       classes 9 to 19. Not specified for classes 7 and 8.
+   * - 7:0
+     - log_ref
+     - For classes 0 to 4, the expected sequence. For classes 5 and 6,
+       ``acked`` at the time. Zero for classes 9 to 19. Not specified for
+       classes 7 and 8.
+
+When several classes fire in one cycle, the lowest class number is logged.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits, saturates at 0xFFFFFFFF and resets to 0 with
+``rst_n``. Any write to a counter clears it, whatever ``pwdata`` and
+``pstrb``. Counters keep their values across link resets. A flush counter may
+add more than one in a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 9 32 52
+
+   * - n
+     - Address
+     - Name
+     - Counts
+   * - 0
+     - 0x100
+     - ``CNT_TX_FLIT_NEW``
+     - New payload flits started
+   * - 1
+     - 0x104
+     - ``CNT_TX_FLIT_REPLAY``
+     - Replayed flits started
+   * - 2
+     - 0x108
+     - ``CNT_TX_FLIT_NOP``
+     - NOP flits started
+   * - 3
+     - 0x10C
+     - ``CNT_REPLAY``
+     - Replays started
+   * - 4
+     - 0x110
+     - ``CNT_REPLAY_TIMEOUT``
+     - Replay timer expiries that started a replay
+   * - 5
+     - 0x114
+     - ``CNT_NAK_RX``
+     - Received Naks, whatever their outcome
+   * - 6
+     - 0x118
+     - ``CNT_NAK_NOOP``
+     - Received Naks that ask for nothing
+   * - 7
+     - 0x11C
+     - ``CNT_NAK_RETIRED``
+     - Received Naks for a retired sequence
+   * - 8
+     - 0x120
+     - ``CNT_ACK_BAD``
+     - Received acks and Naks ignored
+   * - 9
+     - 0x124
+     - ``CNT_RETRAIN_TX``
+     - Retrain requests from the Nak run
+   * - 10
+     - 0x128
+     - ``CNT_TX_FLUSH_FLITS``
+     - Unacked flits discarded when the link state enters Reset
+   * - 11
+     - 0x12C
+     - ``CNT_RX_FLIT_GOOD``
+     - CRC-good flits received
+   * - 12
+     - 0x130
+     - ``CNT_RX_FLIT_ACCEPT``
+     - Flits accepted and delivered
+   * - 13
+     - 0x134
+     - ``CNT_RX_CRC_BAD``
+     - CRC-bad flits
+   * - 14
+     - 0x138
+     - ``CNT_RX_DUPLICATE``
+     - Duplicate flits discarded
+   * - 15
+     - 0x13C
+     - ``CNT_RX_GBN_FILL``
+     - Flits discarded as go-back-N fill
+   * - 16
+     - 0x140
+     - ``CNT_RX_SEQ_GAP``
+     - Sequence gaps without a Nak pending
+   * - 17
+     - 0x144
+     - ``CNT_RX_OUT_OF_WINDOW``
+     - Out-of-window payload flits
+   * - 18
+     - 0x148
+     - ``CNT_RX_NOP_SEQ_BAD``
+     - NOP flits with a bad SEQ
+   * - 19
+     - 0x14C
+     - ``CNT_RX_KIND_RSVD``
+     - Flits of a reserved kind
+   * - 20
+     - 0x150
+     - ``CNT_RX_NAK_SCHED``
+     - Naks scheduled (episodes opened)
+   * - 21
+     - 0x154
+     - ``CNT_RX_NAK_RETRY``
+     - Naks requested again by the Nak retry timer
+   * - 22
+     - 0x158
+     - ``CNT_RX_PARTIAL_DROP``
+     - Half-received flits discarded
+   * - 23
+     - 0x15C
+     - ``CNT_RETRAIN_RX``
+     - Retrain requests from the Nak retry run
+   * - 24
+     - 0x160
+     - ``CNT_DLLP_TX_IN``
+     - DLLPs accepted on ``fdi_lp_dllp``
+   * - 25
+     - 0x164
+     - ``CNT_DLLP_TX_SENT``
+     - Flits that took a DLLP or Optimized_Update_FC
+   * - 26
+     - 0x168
+     - ``CNT_DLLP_TX_REPLACED``
+     - Waiting slot values replaced
+   * - 27
+     - 0x16C
+     - ``CNT_DLLP_TX_DROP_NOREPLACE``
+     - Transmit DLLPs dropped, replacement not allowed
+   * - 28
+     - 0x170
+     - ``CNT_DLLP_TX_UNCLASSIFIED``
+     - Transmit DLLPs unclassified
+   * - 29
+     - 0x174
+     - ``CNT_DLLP_TX_ZERO``
+     - All-zero transmit DLLPs
+   * - 30
+     - 0x178
+     - ``CNT_DLLP_TX_OFC_BIT31``
+     - Transmit Optimized_Update_FCs with bit 31 set
+   * - 31
+     - 0x17C
+     - ``CNT_DLLP_TX_OFC_CHANGE``
+     - Transmit DLLPs with a changing ``fdi_lp_dllp_ofc``
+   * - 32
+     - 0x180
+     - ``CNT_NIO_REQ``
+     - Rises of ``fdi_pl_nio_req``
+   * - 33
+     - 0x184
+     - ``CNT_DLLP_RX_FWD``
+     - DLLPs and Optimized_Update_FCs forwarded on ``fdi_pl_dllp``
+   * - 34
+     - 0x188
+     - ``CNT_DLLP_RX_REPLACED``
+     - Waiting hold values replaced
+   * - 35
+     - 0x18C
+     - ``CNT_DLLP_RX_DROP_NOREPLACE``
+     - Received DLLPs dropped, replacement not allowed
+   * - 36
+     - 0x190
+     - ``CNT_DLLP_RX_UNCLASSIFIED``
+     - Received DLLPs unclassified
+   * - 37
+     - 0x194
+     - ``CNT_DLP_FLAG_ZERO``
+     - DLP flag over an all-zero DLP
+   * - 38
+     - 0x198
+     - ``CNT_LO_DLP_MARKER``
+     - Flit_Markers in the DLP in latency-optimized mode
+   * - 39
+     - 0x19C
+     - ``CNT_MARKER_RX``
+     - Flit_Markers delivered with accepted flits
+   * - 40
+     - 0x1A0
+     - ``CNT_FDI_FLIT_IN``
+     - Flits accepted on FDI
+   * - 41
+     - 0x1A4
+     - ``CNT_FDI_MARKER``
+     - Flit_Marker flits accepted on FDI
+   * - 42
+     - 0x1A8
+     - ``CNT_FDI_MARKER_FLAG_BAD``
+     - Standard-mode marker flags with DLP bit 31 clear
+   * - 43
+     - 0x1AC
+     - ``CNT_FDI_WRONG_MODE``
+     - Marker flags in latency-optimized mode
+   * - 44
+     - 0x1B0
+     - ``CNT_FDI_FLUSH_FLITS``
+     - Flits in the ingress buffer discarded when the link state enters
+       Reset, a partial flit included
+   * - 45
+     - 0x1B4
+     - ``CNT_RDI_FLIT_OUT``
+     - Flits whose beat 1 left on RDI
+
+A counter, a status bit and the log show an event to any read whose setup
+phase comes 16 or more cycles after the port transfer that caused it.
+
+Classification rows
+~~~~~~~~~~~~~~~~~~~
+
+``PTM_DCLS(n)`` is at 0x200 + 4n. Rows 0 to 15 classify DLLPs and rows 16 to
+31 classify Optimized_Update_FCs, on transmit and receive alike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - match
+     - Value compared with DLLP byte 0.
+   * - 15:8
+     - mask
+     - 1 compares the bit, 0 ignores it.
+   * - 19:16
+     - slot
+     - Slot (transmit) and hold (receive), 0 to 15.
+   * - 24
+     - replace
+     - A newer value replaces one still waiting in the slot.
+   * - 31
+     - valid
+     - The row takes part in classification.
+
+Other bits read 0. All rows reset to 0, so the table starts with every row
+invalid and every DLLP unclassified. A row write applies from the next
+classification. For example, writing 0x8101_F062 to ``PTM_DCLS(5)`` makes
+row 5 send every DLLP whose byte 0 has bits 7:4 = 0x6 to slot 1, with
+replacement allowed. A row with mask 0 hits every DLLP of its kind.
+
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in one cycle
+     - Outcome
+   * - A DLLP accepted into a slot and a pick of the same slot at the accept
+       edge
+     - The pick takes the old value. The accept treats the slot as empty,
+       writes the new value and joins the tail of the order queue. It is not
+       counted as a replacement.
+   * - A received DLLP for a hold and the start of that hold on
+       ``fdi_pl_dllp``
+     - The same rule. The hold being sent keeps its old value.
+   * - An APB write to a ``PTM_DCLS`` row whose access phase is the cycle
+       in which a DLLP is classified
+     - The classification uses the old row. It sees the new row from the
+       next cycle.
+   * - A received ack that retires flits and a replay timer expiry
+     - The retirement wins. The timer restarts and no replay starts.
+   * - A replay timer expiry while a replay is in progress
+     - Ignored. The timer restarts.
+   * - A Nak asking for a replay while a replay is in progress
+     - The current flit completes, then the replay restarts from the Nak's
+       sequence + 1.
+   * - A received ack that retires flits a replay in progress has yet to
+       send
+     - The order is free. The replay may send them or skip them, and the
+       receiver discards them as duplicates.
+   * - An ack owed and a Nak requested at the next flit
+     - The flit carries the Nak, which also acknowledges up to ACK_SEQ.
+   * - An ack becoming owed and a flit carrying ACK_SEQ being started
+     - The ack stays owed.
+   * - A Nak episode closing before its requested Nak is sent
+     - The order is free. The Nak may be sent or withdrawn, and either is
+       harmless because its ACK_SEQ is current.
+   * - A replay pending, a complete new flit and a NOP flit due
+     - Replay first, then the new flit, then the NOP flit.
+   * - Retrain requests from the Nak run and the Nak retry run
+     - One Retrain request. Both counters count, ``ERR_RETRAIN`` is set once
+       and a log entry takes the Nak run's fields.
+   * - A Retrain request and the link leaving Active
+     - The request is dropped.
+   * - Reset or LinkError from the physical layer, or link enable cleared,
+       during Retrain, a replay or a half-sent flit
+     - The link state enters Reset and everything is flushed.
+   * - A mode write while the link is up
+     - Takes effect at the next Reset to Active transition.
+   * - A timer or threshold write while the timer runs
+     - The new value applies from the next cycle.
+   * - A counter clear and an increment of that counter
+     - The counter reads the increment afterwards.
+   * - A write of 1 to an ``ERR_STATUS`` bit and that class firing
+     - The bit stays set.
+   * - A write to ``ERR_LOG`` and an error
+     - The new error is logged.
+   * - Several error classes firing
+     - Every status bit is set and the lowest class is logged.
+   * - An APB read and an event counted in the same cycle
+     - The read returns the value of its setup-phase cycle.
+
+
+Performance
+-----------
+
+The block must meet these figures in the looped testbench (two adapters joined
+by the channel model, one in each direction, the same ``DLLP_W``, the link
+Active, rdi_pl_trdy high unless said otherwise):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Figure
+     - Requirement
+   * - Throughput, error-free random traffic, a DLLP offered every flit
+     - At least 0.98 flits per two cycles delivered each way.
+   * - Goodput at a flit error rate of 1e-3 and a 100-cycle ack round trip
+       (50 cycles each way)
+     - At least 85 % of the error-free figure, 0.833 flits per two cycles,
+       with nothing lost, duplicated or reordered.
+   * - Latency FDI to RDI, no replay
+     - At most 6 cycles per beat from the clock edge that accepts the beat on
+       FDI to the clock edge after which it is first driven on
+       ``rdi_lp_data``, with back-to-back beats and after an idle period.
+   * - Latency RDI to FDI, no replay
+     - At most 6 cycles per beat from the clock edge that samples it on
+       ``rdi_pl_data`` to the clock edge after which it is driven on
+       ``fdi_pl_data``, with the two beats of a flit in consecutive cycles.
+       Both beats of a flit then see the same latency.
+   * - Update_FC
+     - Carried by one of the next two flits, under the rule in `DLP
+       insertion and the commit point`_.
+   * - DLLPs at full rate
+     - A DLLP every flit at ``DLLP_W`` 16 and 32 with no drop on either side.
