@@ -37,7 +37,8 @@ today, which the known issues list does.
        expected - 1 ends the Nak episode and a newer one schedules a Nak. A
        Nak asking for nothing is not counted in the Nak run and makes a NOP
        flit due.
-     - nop_corrupt_idle
+     - nop_corrupt_idle, retry nop_due, and the protocol model (make model),
+       whose invariant forbids a Retrain after a single fault
    * - R3
      - FDI-to-RDI latency of seven cycles, because whole-flit issue made beat
        0 wait for beat 1 and a NOP flit started meanwhile delayed it further.
@@ -60,9 +61,9 @@ today, which the known issues list does.
      - high
      - The pick takes the old value, and the accept treats the slot as
        empty, writes and joins the tail.
-     - assertions in the DLLP store checker (a valid slot is queued exactly
-       once, fill and replace decisions), dllp_straddle. The same-cycle unit
-       test is pending.
+     - dllp_tx same_cycle, dllp_tx same_cycle_w32, dllp_tx random, and the
+       DLLP store checker's assertions (a valid slot is queued exactly once,
+       fill and replace decisions). A pipeline model of the pick is pending.
    * - R6
      - On an idle link an Update_FC waited for the refresh period and then
        an NIO flit, hundreds of cycles.
@@ -85,7 +86,7 @@ today, which the known issues list does.
      - medium
      - The output FIFO keeps whole flits through Retrain, rewinds a half-sent
        flit, and sends them before the replay.
-     - retrain_fifo
+     - retrain_fifo, retry link_events
    * - R9
      - One adapter reset alone while the link stayed Active. Its first ack
        retired flits it never delivered, or both ends went out of window for
@@ -101,28 +102,29 @@ today, which the known issues list does.
      - high
      - Both are held cleared outside Active, and the run clears when a
        Retrain is requested.
-     - nak_run_retrain
+     - nak_run_retrain, retry nak_run, retry link_events
    * - R11
      - An Optimized_Update_FC with bit 31 set from the protocol layer became
        a false Flit_Marker at the far end.
      - medium
      - The DLLP store drops and counts it under its own error class.
-     - bad_dllp_tx
+     - bad_dllp_tx, dllp_tx drops
    * - R12
      - DLLP framing by beat count was lost for good when a reset cut a DLLP
        in half on ``fdi_lp_dllp`` or ``fdi_pl_dllp``.
      - medium
      - On Reset or LinkError both sides drop partial flits and DLLPs, and
        framing restarts at the next Active.
-     - reset_a, reset_b, with DLLPs flowing. A reset that cuts a DLLP in half
-       is likely there but not forced, so a directed case is pending.
+     - reset_a, reset_b and dllp_tx flush. The top-level resets are likely to
+       cut a DLLP in half but do not force it, so a directed case there is
+       pending.
    * - P1
      - A protocol layer stalling between the two beats of a flit blocked
        every NOP flit, so acks, Naks and DLLPs stopped with it.
      - high
      - A NOP flit may start while beat 0 of a new flit is held. The
        priority is replay, then a complete new flit, then a NOP flit.
-     - backpressure (stalls between beats), latency
+     - backpressure (stalls between beats), latency, retry nop_due
    * - P2
      - A reset shorter than the physical layer's reaction joined the old
        Active session, because the adapter requested Active again before the
@@ -156,7 +158,8 @@ today, which the known issues list does.
        Optimized_Update_FCs onto sixteen slots.
      - medium
      - 32 rows, 0 to 15 for DLLPs and 16 to 31 for Optimized_Update_FCs.
-     - fc_replace_replay (both row kinds in use), regs
+     - fc_replace_replay (both row kinds in use), dllp_tx classify, regs
+
 
 The budgets held when the reviewers recomputed them: the ack loop at a
 100-cycle round trip is 122 to 124 cycles against the 128 that 64 flits last,

@@ -1009,6 +1009,9 @@ reset.
 Register map
 ~~~~~~~~~~~~
 
+Software sees the same map, with ``PTM_CNT(n)`` and ``PTM_DCLS(n)`` for the
+arrays, through the C header ``sw/ptm_regs.h``.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 20 10 58
