@@ -18,4 +18,4 @@ grep -v '^rtl/asap7/' rtl/ptm_adapter.f >"$out/files.f"
 gatesyn --top ptm_adapter "${libs[@]}" --threads "$(nproc)" --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
   --sdc syn/constraints.sdc --same-polarity -D PTM_SRAM_MACRO -o "$out/ptm_adapter.v" -f "$out/files.f" \
   >"$out/synth.log" 2>&1 || { tail -n 40 "$out/synth.log"; exit 1; }
-grep -iE 'slack|area|cells|violat' "$out/synth.log" | tail -n 20
+grep -E "FLOW-04[01]" "$out/synth.log"
