@@ -46,6 +46,9 @@ model:
 formal:
 	sby -f -d $(BUILD)/formal/retry formal/retry/retry.sby
 
+synth:
+	$(SYNTH_RUN) $(BUILD)/synth
+
 mutants: $(REF_LIB)
 	REF_LIB=$(REF_LIB) dv/mutants/run.sh
 
