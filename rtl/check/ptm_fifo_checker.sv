@@ -16,47 +16,53 @@ module ptm_fifo_checker #(
 
   localparam int LEVEL_W = $clog2(DEPTH) + 1;
 
+  logic pushed;
+  logic popped;
+
+  assign pushed = push && !full;
+  assign popped = pop && !empty;
+
+  // Checks are disabled on the sampled reset. A testbench may drive rst_n at the clock edge,
+  // and the current value would then turn the checks on one edge before the design leaves reset.
+  default clocking @(posedge clk);
+  endclocking
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // users
   no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
+  assert property (push |-> !full)
   else $error("fifo pushed while full");
 
   no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
+  assert property (pop |-> !empty)
   else $error("fifo popped while empty");
 
   // level and flags
   level_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH))
+  assert property (level <= LEVEL_W'(DEPTH))
   else $error("fifo level above depth");
 
   empty_matches_level :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (level == '0))
+  assert property (empty == (level == '0))
   else $error("fifo empty flag disagrees with level");
 
   full_matches_level :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (level == LEVEL_W'(DEPTH)))
+  assert property (full == (level == LEVEL_W'(DEPTH)))
   else $error("fifo full flag disagrees with level");
 
   level_follows_push_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) !flush |=> level == $past(
-      level
-  ) + LEVEL_W'($past(
-      push && !full
-  )) - LEVEL_W'($past(
-      pop && !empty
-  )))
+  assert property (!flush |=> level == $past(level + LEVEL_W'(pushed) - LEVEL_W'(popped)))
   else $error("fifo level does not follow push and pop");
 
   flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> empty)
+  assert property (flush |=> empty)
   else $error("fifo not empty after flush");
 
   // head word
   head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !empty && !pop && !flush |=> $stable(
-      pop_data
-  ))
+  assert property (!empty && !pop && !flush |=> $stable(pop_data))
   else $error("fifo head changed without a pop");
 
 endmodule
