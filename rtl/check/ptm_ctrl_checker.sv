@@ -68,130 +68,119 @@ module ptm_ctrl_checker
     else if (pl_state == LINK_RESET) reset_seen <= 1'b1;
   end
 
+  // Checks are disabled on the sampled reset. A testbench may drive rst_n at the clock edge,
+  // and the current value would then turn the checks on one edge before the design leaves reset.
+  default clocking @(posedge clk);
+  endclocking
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // APB master
   enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel)
+  assert property (penable |-> psel)
   else $error("penable without psel");
 
   setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  assert property (psel && !penable |=> psel && penable)
   else $error("APB setup phase not followed by an access phase");
 
   request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !transfer_done |=> $stable(
-      {pwrite, paddr, pwdata, pstrb}
-  ))
+  assert property (psel && !transfer_done |=> $stable({pwrite, paddr, pwdata, pstrb}))
   else $error("APB request changed before the transfer completed");
 
   // APB slave
   no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (disable iff (1'b0) !rst_n |-> !pready)
   else $error("pready high in reset");
 
   no_write_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !write_access)
+  assert property (disable iff (1'b0) !rst_n |-> !write_access)
   else $error("write accepted in reset");
 
   no_wait_state :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready)
+  assert property (psel && penable |-> pready)
   else $error("wait state out of reset");
 
   error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
+  assert property (pslverr |-> psel && penable)
   else $error("pslverr outside an access phase");
 
   error_for_unmapped :
-  assert property (@(posedge clk) disable iff (!rst_n) transfer_done |-> pslverr == !map_hit)
+  assert property (transfer_done |-> pslverr == !map_hit)
   else $error("pslverr does not match the register map at %h", paddr);
 
   unmapped_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      transfer_done && !pwrite && !map_hit |-> prdata == '0)
+  assert property (transfer_done && !pwrite && !map_hit |-> prdata == '0)
   else $error("out-of-map read returned data");
 
   id_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      transfer_done && !pwrite && (paddr == REG_ID) |-> prdata == PTM_ID_VALUE)
+  assert property (transfer_done && !pwrite && (paddr == REG_ID) |-> prdata == PTM_ID_VALUE)
   else $error("ID read returned %h", prdata);
 
   // link state after reset
   reset_state :
-  assert property (@(posedge clk) !rst_n |=> state == LINK_RESET && request == LINK_RESET
-      && fdi_pl_state_sts == LINK_RESET)
+  assert property (disable iff (1'b0) !rst_n |=> (state == LINK_RESET)
+      && (request == LINK_RESET) && (fdi_pl_state_sts == LINK_RESET))
   else $error("link state or request not Reset after reset");
 
   // link state rules
   request_never_error :
-  assert property (@(posedge clk) disable iff (!rst_n) request != LINK_ERROR)
+  assert property (request != LINK_ERROR)
   else $error("LinkError requested");
 
   state_never_error :
-  assert property (@(posedge clk) disable iff (!rst_n) state != LINK_ERROR)
+  assert property (state != LINK_ERROR)
   else $error("adapter link state is LinkError");
 
   error_sends_to_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pl_state == LINK_ERROR |=> state == LINK_RESET && request == LINK_RESET
-      && fdi_pl_state_sts == LINK_ERROR)
+  assert property (pl_state == LINK_ERROR |=> (state == LINK_RESET)
+      && (request == LINK_RESET) && (fdi_pl_state_sts == LINK_ERROR))
   else $error("LinkError did not take the link state to Reset");
 
   disable_sends_to_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !link_enable |=> state == LINK_RESET && request == LINK_RESET)
+  assert property (!link_enable |=> state == LINK_RESET && request == LINK_RESET)
   else $error("cleared link enable did not request Reset");
 
   state_held_until_reset_seen :
-  assert property (@(posedge clk) disable iff (!rst_n) state != LINK_RESET |-> reset_seen)
+  assert property (state != LINK_RESET |-> reset_seen)
   else $error("link state left Reset before the physical layer reported Reset");
 
   active_request_needs_reset_seen :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      request != LINK_RESET |-> reset_seen && $past(
-      link_enable
-  ))
+  assert property (request != LINK_RESET |-> reset_seen && $past(link_enable))
   else $error("Active or Retrain requested before Reset was reported");
 
   state_follows_status :
-  assert property (@(posedge clk) disable iff (!rst_n) reset_seen |-> state == $past(pl_state))
+  assert property (reset_seen |-> state == $past(pl_state))
   else $error("link state does not follow the physical layer");
 
   fdi_shows_state :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      pl_state
-  ) != LINK_ERROR |-> fdi_pl_state_sts == state)
+  assert property ($past(pl_state) != LINK_ERROR |-> fdi_pl_state_sts == state)
   else $error("fdi_pl_state_sts differs from the link state");
 
   // retrain
   retrain_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      retrain_event && (pl_state == LINK_ACTIVE) && link_enable && reset_seen
+  assert property (retrain_event && (pl_state == LINK_ACTIVE) && link_enable && reset_seen
       |=> request == LINK_RETRAIN)
   else $error("retrain request not passed on");
 
   retrain_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (request == LINK_RETRAIN) && (pl_state == LINK_ACTIVE) && link_enable
+  assert property ((request == LINK_RETRAIN) && (pl_state == LINK_ACTIVE) && link_enable
       |=> request == LINK_RETRAIN)
   else $error("Retrain request dropped while the link is Active");
 
   retrain_only_from_active :
-  assert property (@(posedge clk) disable iff (!rst_n) request == LINK_RETRAIN |-> $past(
-      pl_state
-  ) == LINK_ACTIVE)
+  assert property (request == LINK_RETRAIN |-> $past(pl_state) == LINK_ACTIVE)
   else $error("Retrain requested while the link is not Active");
 
   // mode
   mode_sampled_at_link_up :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
-      mode_lo
-  ) |-> (state == LINK_ACTIVE) && ($past(
-      state
-  ) == LINK_RESET))
+  assert property ($changed(mode_lo) |-> (state == LINK_ACTIVE) && ($past(state) == LINK_RESET))
   else $error("mode changed outside a link-up");
 
   // status, log and interrupt
   irq_from_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(err_status & irq_enable))
+  assert property (irq == |(err_status & irq_enable))
   else $error("irq does not match ERR_STATUS and IRQ_EN");
 
   // These loops keep their own copy of last cycle's values instead of using $past, which
@@ -208,17 +197,12 @@ module ptm_ctrl_checker
     end
 
     status_cleared_by_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        status_before[i] && !err_status[i] |-> status_cleared[i])
+    assert property (status_before[i] && !err_status[i] |-> status_cleared[i])
     else $error("ERR_STATUS bit %0d cleared without a write", i);
   end
 
   log_cleared_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      log_valid
-  ) |-> $past(
-      write_access && (paddr == REG_ERR_LOG)
-  ))
+  assert property ($fell(log_valid) |-> $past(write_access && (paddr == REG_ERR_LOG)))
   else $error("ERR_LOG cleared without a write");
 
   // counters only grow, until written
@@ -229,8 +213,7 @@ module ptm_ctrl_checker
     end
 
     counter_monotonic :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        counter[n] < count_before[n] |-> count_cleared[n])
+    assert property (counter[n] < count_before[n] |-> count_cleared[n])
     else $error("counter %0d went down without a write", n);
   end
 

@@ -21,7 +21,8 @@ module ptm_rdi_rx_checker
     input logic                   duplicate,
     input logic                   schedule,
     input logic                   episode_end,
-    input logic                   resend
+    input logic                   resend,
+    input logic                   partial_drop
 );
 
   logic              flush;
@@ -134,27 +135,41 @@ module ptm_rdi_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n) resend |-> nak_pending && !nak_req)
   else $error("rdi_rx: Nak retry outside an open episode");
 
+  // cases worth reaching
+  cover_partial_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) partial_drop);
+
+  cover_nak_resend :
+  cover property (@(posedge clk) disable iff (!rst_n) resend);
+
+  cover_decision_in_retrain :
+  cover property (@(posedge clk) disable iff (!rst_n) check_valid && state == LINK_RETRAIN);
+
+  cover_episode_closed_by_nop :
+  cover property (@(posedge clk) disable iff (!rst_n) episode_end && !accept);
+
 endmodule
 
 bind ptm_rdi_rx ptm_rdi_rx_checker u_rdi_rx_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .state      (ctrl.state),
-    .out_valid  (out.valid),
-    .out_beat   (out.beat),
-    .out_data   (out.data),
-    .out_deliver(out.deliver),
-    .rx_valid   (ack.rx_valid),
-    .ack_seq    (ack.ack_seq),
-    .ack_owed   (ack.ack_owed),
-    .ack_sent   (ack.ack_sent),
-    .nak_req    (ack.nak_req),
-    .nak_pending(nak_pending_q),
-    .expected   (expected_q),
-    .check_valid(check_valid_q),
-    .accept     (accept),
-    .duplicate  (duplicate),
-    .schedule   (schedule),
-    .episode_end(episode_end),
-    .resend     (resend)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state       (ctrl.state),
+    .out_valid   (out.valid),
+    .out_beat    (out.beat),
+    .out_data    (out.data),
+    .out_deliver (out.deliver),
+    .rx_valid    (ack.rx_valid),
+    .ack_seq     (ack.ack_seq),
+    .ack_owed    (ack.ack_owed),
+    .ack_sent    (ack.ack_sent),
+    .nak_req     (ack.nak_req),
+    .nak_pending (nak_pending_q),
+    .expected    (expected_q),
+    .check_valid (check_valid_q),
+    .accept      (accept),
+    .duplicate   (duplicate),
+    .schedule    (schedule),
+    .episode_end (episode_end),
+    .resend      (resend),
+    .partial_drop(partial_drop)
 );

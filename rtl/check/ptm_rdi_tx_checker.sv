@@ -142,6 +142,16 @@ module ptm_rdi_tx_checker
   ))
   else $error("rdi_tx: flit left with a wrong CRC");
 
+  // cases worth reaching
+  cover_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) stored == 4'(FIFO_BEATS));
+
+  cover_beat_held :
+  cover property (@(posedge clk) disable iff (!rst_n) rdi_lp_valid && !rdi_pl_trdy);
+
+  cover_half_sent_rewound :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_sent && !out_beat ##1 !active);
+
 endmodule
 
 bind ptm_rdi_tx ptm_rdi_tx_checker u_rdi_tx_checker (

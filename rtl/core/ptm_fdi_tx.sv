@@ -1,8 +1,8 @@
 // FDI transmit ingress.
 // We take beats from the protocol layer while the link is Active, clear the fields that the
 // adapter owns and queue the beats in a small flop FIFO for the retry arbiter. The marker
-// decision needs both beats, so it is made when beat 1 arrives and kept in a second FIFO of
-// one entry per flit; the DLP flag of beat 0 is rewritten from it on the way out.
+// decision needs both beats, so we make it when beat 1 arrives, keep it in a second FIFO with
+// one entry per flit and rewrite the DLP flag of beat 0 from it on the way out.
 module ptm_fdi_tx
   import ptm_pkg::*;
 (
@@ -69,8 +69,8 @@ module ptm_fdi_tx
   assign active = (ctrl.state == LINK_ACTIVE);
   assign flush = (ctrl.state == LINK_RESET);
 
-  // ingress handshake
-  // trdy drops in the first cycle of rst_n, before the room flop has seen the reset
+  // We gate trdy with rst_n itself, because the room flop only clears at the first edge in
+  // reset and no beat may be taken in that cycle.
   assign fdi_pl_trdy = room_q && active && rst_n;
   assign accept = fdi_lp_valid && fdi_pl_trdy;
   assign beat1_arriving = accept && beat_q;

@@ -112,8 +112,9 @@ module ptm_rdi_rx
     end
   end
 
+  // Loaded every cycle and used only with assembly_valid_q, to save an enable on 1024 bits
   always_ff @(posedge clk) begin
-    if (take) assembly_data_q <= rdi_pl_data;
+    assembly_data_q <= rdi_pl_data;
   end
 
   // Matrix stage
@@ -356,9 +357,9 @@ module ptm_rdi_rx
     end
   end
 
+  // Without a pass the register takes beat 1, which is don't care unless beat 0 went out before
   always_ff @(posedge clk) begin
-    if (pass) out_data_q <= hold_data_q;
-    else if (out_valid_q && !out_beat_q) out_data_q <= tail_data_q;
+    out_data_q <= pass ? hold_data_q : tail_data_q;
   end
 
   assign out.valid   = out_valid_q;

@@ -128,11 +128,10 @@ module ptm_rdi_tx
     end
   end
 
+  // Loaded every cycle and used only with matrix_valid_q, to save an enable on 1056 bits
   always_ff @(posedge clk) begin
-    if (in.valid) begin
-      matrix_data_q <= clean_data;
-      matrix_crc_q  <= beat_crc;
-    end
+    matrix_data_q <= clean_data;
+    matrix_crc_q  <= beat_crc;
   end
 
   // Combine stage
