@@ -9,14 +9,13 @@
 
 #include "ptm_regs.h"
 
-/* A newer DLLP accepted this many cycles before a flit starts must win the pick over an older one. */
+/* A DLLP whose last beat came this many cycles before a flit started must beat an older value. */
 #define PTM_REF_PICK_SLACK 4
 
 typedef struct {
   uint8_t bytes[PTM_REF_FLIT_BYTES];
   int dlp_fixed;
   int lo_marker;
-  int marker;
 } ptm_ref_flit_t;
 
 typedef struct {
@@ -280,10 +279,10 @@ int ptm_ref_tx_flit(void *handle, const ptm_ref_word_t *bytes, int marker) {
   ptm_ref_t *ref = (ptm_ref_t *)handle;
   ptm_ref_session_t *link = session(ref, ref->tx_session);
   if (!link) return fail(ref, "flit accepted on FDI before the first link-up");
-  link->flits = (ptm_ref_flit_t *)grow(link->flits, &link->capacity, link->count + 1, sizeof *link->flits);
+  link->flits = (ptm_ref_flit_t *)grow(link->flits, &link->capacity, link->count + 1,
+                                       sizeof *link->flits);
   ptm_ref_flit_t *flit = &link->flits[link->count];
   unpack(bytes, flit->bytes);
-  flit->marker = marker;
   if (link->mode_lo) {
     flit->dlp_fixed = 0;
     flit->lo_marker = flit->bytes[247] >> 7;
@@ -291,6 +290,11 @@ int ptm_ref_tx_flit(void *handle, const ptm_ref_word_t *bytes, int marker) {
     flit->dlp_fixed = (flit->bytes[0] >> 4 & 1) && (flit->bytes[251] >> 7);
     flit->lo_marker = 0;
   }
+
+  /* a marker the protocol layer meant to send must show in the flit as the active mode reads it */
+  if (marker && !flit->dlp_fixed && !flit->lo_marker && !(flit->bytes[0] >> 4 & 1))
+    return fail(ref, "flit %lld was sent as a marker flit but carries no marker",
+                (long long)link->count);
   if (flit->dlp_fixed || flit->lo_marker) ref->stats[PTM_REF_STAT_MARKERS_TX]++;
   ref->stats[PTM_REF_STAT_TX_FLITS]++;
   return (int)link->count++;
@@ -302,8 +306,8 @@ static int tx_dllp(ptm_ref_t *ref, int slot, uint32_t dllp, int ofc) {
     return fail(ref, "DLLP %08x ofc %d offered for slot %d, the table gives %d", dllp, ofc, slot,
                 found < 0 ? -1 : found & 0xF);
   ptm_ref_slot_t *store = &ref->slots[slot];
-  store->entries =
-      (ptm_ref_entry_t *)grow(store->entries, &store->capacity, store->count + 1, sizeof *store->entries);
+  store->entries = (ptm_ref_entry_t *)grow(store->entries, &store->capacity, store->count + 1,
+                                           sizeof *store->entries);
   ptm_ref_entry_t *entry = &store->entries[store->count];
   entry->value = dllp;
   entry->ofc = ofc;
@@ -313,9 +317,13 @@ static int tx_dllp(ptm_ref_t *ref, int slot, uint32_t dllp, int ofc) {
   return (int)store->count++;
 }
 
-int ptm_ref_tx_dllp(void *handle, int slot, uint32_t dllp) { return tx_dllp((ptm_ref_t *)handle, slot, dllp, 0); }
+int ptm_ref_tx_dllp(void *handle, int slot, uint32_t dllp) {
+  return tx_dllp((ptm_ref_t *)handle, slot, dllp, 0);
+}
 
-int ptm_ref_tx_ofc(void *handle, int slot, uint32_t dllp) { return tx_dllp((ptm_ref_t *)handle, slot, dllp, 1); }
+int ptm_ref_tx_ofc(void *handle, int slot, uint32_t dllp) {
+  return tx_dllp((ptm_ref_t *)handle, slot, dllp, 1);
+}
 
 /* DLLP lookup by value, newest first */
 
@@ -333,7 +341,8 @@ static int64_t find_entry(ptm_ref_t *ref, uint32_t dllp, int ofc, int *slot_out)
 /* flits leaving the transmitter on RDI */
 
 static void wire_start(ptm_ref_t *ref, int64_t cycle) {
-  ref->starts = (int64_t *)grow(ref->starts, &ref->start_capacity, ref->start_count + 1, sizeof *ref->starts);
+  ref->starts =
+      (int64_t *)grow(ref->starts, &ref->start_capacity, ref->start_count + 1, sizeof *ref->starts);
   ref->starts[ref->start_count++] = cycle;
 }
 
@@ -424,6 +433,9 @@ int ptm_ref_wire_flit(void *handle, const ptm_ref_word_t *words, int64_t start_c
   if (link->wire_new < link->count && seq == (int)(link->wire_new & 0xFF)) {
     i = link->wire_new++;
     result = PTM_REF_WIRE_NEW;
+    if (i >= link->delivered + PTM_REF_WINDOW)
+      return fail(ref, "new flit %lld sent with only %lld delivered, more than %d unacked",
+                  (long long)i, (long long)link->delivered, PTM_REF_WINDOW);
     ref->stats[PTM_REF_STAT_WIRE_NEW]++;
   } else {
     i = -1;

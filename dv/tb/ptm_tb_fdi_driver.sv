@@ -24,6 +24,8 @@ module ptm_tb_fdi_driver
   int epoch = -1;
   flit_t flit;
   bit have_flit;
+  bit link_up;
+  bit mode;
   bit flit_marker;
   bit beat_one;
   longint accept0;
@@ -49,7 +51,7 @@ module ptm_tb_fdi_driver
     for (int w = 0; w < 8 * FLIT_BYTES / 32; w++) bytes[32*w+:32] = rng.next();
     marker = 1'b0;
     bytes[HDR_DLP_FLAG_BIT] = 1'b0;
-    if (mode_lo == 0) begin
+    if (!mode) begin
       if (!pl_nio_req && rng.percent(marker_pct[SIDE])) begin
         bytes[HDR_DLP_FLAG_BIT] = 1'b1;
         bytes[8*DLP_BYTE+MARKER_BIT] = 1'b1;
@@ -76,6 +78,12 @@ module ptm_tb_fdi_driver
     if (epoch != traffic_epoch) begin
       rng = new(longint'(seed) * 1000 + 101 + SIDE);
       epoch = traffic_epoch;
+    end
+
+    if (!rst_n || state inside {LINK_RESET, LINK_ERROR}) link_up = 1'b0;
+    else if (!link_up && state == LINK_ACTIVE) begin
+      link_up = 1'b1;
+      mode = mode_programmed[SIDE];
     end
 
     if (!rst_n || !(state inside {LINK_ACTIVE, LINK_RETRAIN})) begin
@@ -176,6 +184,7 @@ module ptm_tb_fdi_driver
       if (lp_dllp_valid) begin
         dllp_beat++;
         if (dllp_beat == DLLP_BEATS) begin
+          if (dllp_slot < 0 || dllp_toggle) dllp_rejected[SIDE]++;
           if (dllp_slot >= 0 && !dllp_toggle) begin
             int entry;
             ptm_ref_set_cycle(model[SIDE], cycle);

@@ -24,12 +24,12 @@ module ptm_tb_link
     PHY_RESET,
     PHY_TRAIN,
     PHY_ACTIVE,
-    PHY_RETRAIN
+    PHY_RETRAIN,
+    PHY_ERROR
   } phy_e;
 
   phy_e phy = PHY_RESET;
   int timer;
-  logic active;
   logic [1:0] history_a[8];
   logic [1:0] history_b[8];
   bit beat_one[2];
@@ -38,7 +38,6 @@ module ptm_tb_link
   ptm_channel b_to_a;
 
   initial begin
-    active = 1'b0;
     a_pl_valid = 1'b0;
     b_pl_valid = 1'b0;
     a_pl_data = '0;
@@ -91,7 +90,12 @@ module ptm_tb_link
         phy_session++;
       end else timer--;
       PHY_ACTIVE:
-      if (any_reset) phy = PHY_RESET;
+      if (force_link_error) begin
+        phy = PHY_ERROR;
+        timer = 20;
+        force_link_error = 1'b0;
+        $display("cycle %0d: link: LinkError", cycle);
+      end else if (any_reset) phy = PHY_RESET;
       else if (any_retrain || force_retrain) begin
         phy = PHY_RETRAIN;
         timer = retrain_cycles < 0 ? rtt / 2 + 30 : retrain_cycles;
@@ -103,12 +107,16 @@ module ptm_tb_link
       if (any_reset) phy = PHY_RESET;
       else if (timer > 0) timer--;
       else if (both_active) phy = PHY_ACTIVE;
+      PHY_ERROR:
+      if (timer > 0) timer--;
+      else phy = PHY_RESET;
       default: phy = PHY_RESET;
     endcase
 
     case (phy)
       PHY_ACTIVE: reported = LINK_ACTIVE;
       PHY_RETRAIN: reported = LINK_RETRAIN;
+      PHY_ERROR: reported = LINK_ERROR;
       default: reported = LINK_RESET;
     endcase
     for (int i = 7; i > 0; i--) begin
@@ -120,11 +128,9 @@ module ptm_tb_link
     next_a = history_a[sts_delay[SIDE_A]-1];
     next_b = history_b[sts_delay[SIDE_B]-1];
 
-    active <= phy == PHY_ACTIVE;
-    phy_active = active;
-
     // channels: beats fly on through Retrain, and any still in flight are lost at the next link-up
-    if (phy inside {PHY_RESET, PHY_TRAIN} || (phy == PHY_ACTIVE && previous != PHY_ACTIVE)) begin
+    if (phy inside {PHY_RESET, PHY_TRAIN, PHY_ERROR} ||
+        (phy == PHY_ACTIVE && previous != PHY_ACTIVE)) begin
       a_to_b.flush();
       b_to_a.flush();
     end else begin

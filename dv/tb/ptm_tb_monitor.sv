@@ -61,7 +61,7 @@ module ptm_tb_monitor
   function automatic void link_up();
     ptm_ref_tx_link_up(model[SIDE], phy_session);
     ptm_ref_rx_link_up(model[FAR], phy_session);
-    link_ups[SIDE]++;
+    mode_active[SIDE] = mode_programmed[SIDE];
     for (int i = 0; i < 256; i++) arrival_valid[i] = 1'b0;
     start_valid = 1'b0;
     last_ack = 8'hFF;
@@ -93,7 +93,13 @@ module ptm_tb_monitor
       return;
     end
     check_ack(flit[8*ACK_BYTE+:8]);
+    if (flit[HDR_NAK_BIT]) nak_start[SIDE].push_back(start_cycle);
+    if (result == WIRE_NOP) begin
+      nop_start[SIDE] = start_cycle;
+      nops_sent[SIDE]++;
+    end
     if (result == WIRE_NEW) begin
+      new_start[SIDE] = start_cycle;
       if (wire_new[SIDE] == 0) wire_new_first[SIDE] = start_cycle;
       wire_new[SIDE]++;
       wire_new_last[SIDE] = start_cycle;
@@ -122,6 +128,7 @@ module ptm_tb_monitor
       end
       replays[SIDE]++;
       last_replay_cycle = start_cycle;
+      replay_started[SIDE] = start_cycle;
       $display("cycle %0d: replay %s: from SEQ %0d, cause %s", start_cycle, side_name(SIDE),
                flit[8*SEQ_BYTE+:8], cause);
     end
@@ -136,9 +143,11 @@ module ptm_tb_monitor
       crc_bad_seen[SIDE]++;
       return;
     end
+    crc_good_seen[SIDE]++;
     if (flit[1:0] == KIND_PAYLOAD) begin
       int seq = flit[8*SEQ_BYTE+:8];
       logic [7:0] ahead = 8'(seq) - 8'(ptm_ref_stat(model[FAR], STAT_RX_NEXT));
+      payload_arrival[SIDE] = cycle;
       if (ahead < 64) begin
         arrival0[seq] = in_arrival0;
         arrival1[seq] = cycle;
@@ -146,6 +155,7 @@ module ptm_tb_monitor
       end
     end
     if (flit[1:0] inside {KIND_PAYLOAD, KIND_NOP} && flit[HDR_NAK_BIT]) begin
+      naks_seen[SIDE]++;
       if (ptm_ref_stat(model[SIDE], STAT_REPLAYING) != 0) naks_in_replay[SIDE]++;
       last_nak_cycle = cycle;
       last_nak_seq = flit[8*ACK_BYTE+:8];
@@ -185,6 +195,7 @@ module ptm_tb_monitor
       link_up();
     end
     if (state == LINK_RETRAIN) last_retrain_cycle = cycle;
+    if (state == LINK_ERROR) error_seen[SIDE] = 1'b1;
 
     // RDI output: every beat that transfers is checked as part of its flit
     if (held && state == LINK_ACTIVE && (!rdi_lp_valid || rdi_lp_data != held_data))
@@ -251,7 +262,7 @@ module ptm_tb_monitor
     end
 
     // DLLPs forwarded on FDI
-    if (!rst_n || state == LINK_RESET) dllp_beat = 0;
+    if (in_reset) dllp_beat = 0;
     else if (fdi_pl_dllp_valid) begin
       if (dllp_beat == 0) begin
         dllp_value = '0;

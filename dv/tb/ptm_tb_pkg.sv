@@ -97,14 +97,13 @@ package ptm_tb_pkg;
     FAULT_DLP_MARKER
   } fault_e;
 
-
-
-
   // run settings
   int seed = 1;
   int rtt = 100;
   int ber_ppm = 0;
   int mode_lo = 0;
+  bit mode_programmed[2];
+  bit mode_active[2];
   longint cycle = 0;
   int errors = 0;
   bit trace;
@@ -132,6 +131,7 @@ package ptm_tb_pkg;
   bit stall_hold[2];
   bit stall_after_beat0[2];
   bit force_retrain;
+  bit force_link_error;
   int train_cycles = 16;
   int retrain_cycles = -1;
   int sts_delay[2] = '{2, 3};
@@ -149,13 +149,11 @@ package ptm_tb_pkg;
   // shared results
   int phy_session;
   int phy_retrains;
-  bit phy_active;
   chandle model[2];  // index = transmitting side
   int replays[2];
   int replays_nak[2];
   int replays_timeout[2];
   int replays_retrain[2];
-  longint replay_start_cycle[2];
   longint fdi_accept0[2][int];
   longint fdi_accept1[2][int];
   longint tx_latency_min[2];
@@ -170,11 +168,19 @@ package ptm_tb_pkg;
   int delivered[2];
   longint delivered_first[2];
   longint delivered_last[2];
-  int link_ups[2];
-  int retrain_seen[2];
   int dllp_checked[2];
   int naks_in_replay[2];
   int crc_bad_seen[2];
+  int crc_good_seen[2];
+  int naks_seen[2];
+  int dllp_rejected[2];
+  longint payload_arrival[2];
+  longint nop_start[2];
+  int nops_sent[2];
+  longint new_start[2];
+  longint nak_start[2][$];
+  longint replay_started[2];
+  bit error_seen[2];
 
   function automatic void tb_error(string text);
     errors++;
@@ -363,7 +369,7 @@ package ptm_tb_pkg;
         if (queued) line[line.size()-1] = sent[BEAT_W-1:0];
         due.push_back(cycle + rtt / 2 - 1);
         line.push_back(sent[2*BEAT_W-1:BEAT_W]);
-        previous_marker = marker && mode_lo == 0;
+        previous_marker = marker && !mode_active[tx_side];
         beat_one = 1'b0;
       end
     endfunction

@@ -117,10 +117,19 @@ module ptm_tb_top
         .fdi_pl_dllp_ofc  (fdi_pl_dllp_ofc[side])
     );
 
-    // nothing transfers into an adapter in reset
+    // Nothing transfers into an adapter in reset, and from the first edge that samples rst_n
+    // low its outputs are quiet.
+    bit reset_sampled;
     always @(posedge clk) begin
       if (!rst_n[side] && cycle > 2 && (fdi_pl_trdy[side] !== 1'b0 || pready[side] !== 1'b0))
-        tb_error($sformatf("%s: fdi_pl_trdy %b, pready %b in reset", side_name(side), fdi_pl_trdy[side], pready[side]));
+        tb_error($sformatf("%s: fdi_pl_trdy %b, pready %b in reset", side_name(side),
+                           fdi_pl_trdy[side], pready[side]));
+      if (reset_sampled && !rst_n[side] &&
+          (fdi_pl_valid[side] !== 1'b0 || fdi_pl_dllp_valid[side] !== 1'b0 ||
+           rdi_lp_valid[side] !== 1'b0 || fdi_pl_nio_req[side] !== 1'b0 || irq[side] !== 1'b0 ||
+           fdi_pl_state_sts[side] !== LINK_RESET || rdi_lp_state_req[side] !== LINK_RESET))
+        tb_error($sformatf("%s: outputs not quiet in reset", side_name(side)));
+      reset_sampled = !rst_n[side];
     end
   end
 
@@ -179,7 +188,10 @@ module ptm_tb_top
     end
     if (address == REG_CTRL) begin
       mode_lo = data[CTRL_MODE_LO_BIT];
-      for (int s = 0; s < 2; s++) ptm_ref_set_mode(model[s], mode_lo);
+      for (int s = 0; s < 2; s++) begin
+        if (side == SIDE_BOTH || side == s) mode_programmed[s] = mode_lo;
+        ptm_ref_set_mode(model[s], mode_lo);
+      end
     end
   endtask
 
@@ -285,6 +297,14 @@ module ptm_tb_top
     traffic_on[SIDE_B] = 1'b1;
   endtask
 
+  function automatic longint bin(int side, int flits);
+    return ptm_ref_latency_bin(model[side], flits);
+  endfunction
+
+  function automatic longint stat(int side, int which);
+    return ptm_ref_stat(model[side], which);
+  endfunction
+
   function automatic longint pending(int side);
     return ptm_ref_stat(model[side], STAT_PENDING);
   endfunction
@@ -297,9 +317,9 @@ module ptm_tb_top
            pending(SIDE_B) != 0) begin
       @(posedge clk);
       if (++waited > timeout) begin
-        tb_error($sformatf("traffic did not drain: %0d and %0d flits left to send, %0d and %0d undelivered",
+        tb_error($sformatf("traffic did not drain: %0d and %0d flits to send, %0d and %0d %s",
                            flits_left[SIDE_A], flits_left[SIDE_B], pending(SIDE_A),
-                           pending(SIDE_B)));
+                           pending(SIDE_B), "undelivered"));
         return;
       end
     end
@@ -325,7 +345,11 @@ module ptm_tb_top
     return rate(delivered[side], delivered_first[side], delivered_last[side]);
   endfunction
 
+  bit measurements_printed;
+  bit counters_printed;
+
   task automatic print_measurements();
+    measurements_printed = 1'b1;
     for (int side = 0; side < 2; side++) begin
       int far = 1 - side;
       $display("%s to %s: %0d new flits at %.4f flits per two cycles on RDI, %0d delivered at %.4f",
@@ -339,21 +363,20 @@ module ptm_tb_top
         $display("%s to %s: RDI-to-FDI latency %0d to %0d cycles over %0d flits", side_name(side),
                  side_name(far), rx_latency_min[far], rx_latency_max[far], rx_latency_samples[far]);
       $display("%s to %s: Update_FC latency in flits: 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 7+:%0d",
-               side_name(side), side_name(far), ptm_ref_latency_bin(model[side], 1),
-               ptm_ref_latency_bin(model[side], 2), ptm_ref_latency_bin(model[side], 3),
-               ptm_ref_latency_bin(model[side], 4), ptm_ref_latency_bin(model[side], 5),
-               ptm_ref_latency_bin(model[side], 6), ptm_ref_latency_bin(model[side], 7));
-      $display("%s to %s: %0d replays (%0d Nak, %0d timeout, %0d retrain), %0d flits corrupted, %0d rewritten",
-               side_name(side), side_name(far), replays[side], replays_nak[side],
-               replays_timeout[side], replays_retrain[side], corrupted[side], rewritten[side]);
-      $display("%s to %s: model: %0d flits sent, %0d new on RDI, %0d replayed, %0d NOP flits, %0d delivered, DLLPs %0d offered, %0d on RDI, %0d arrived, %0d forwarded",
-               side_name(side), side_name(far), ptm_ref_stat(model[side], STAT_TX_FLITS),
-               ptm_ref_stat(model[side], STAT_WIRE_NEW), ptm_ref_stat(model[side], STAT_WIRE_REPLAY),
-               ptm_ref_stat(model[side], STAT_WIRE_NOP), ptm_ref_stat(model[side], STAT_DELIVERED),
-               ptm_ref_stat(model[side], STAT_DLLP_OFFERED), ptm_ref_stat(model[side],
-                                                                         STAT_DLLP_WIRE),
-               ptm_ref_stat(model[side], STAT_DLLP_ARRIVED), ptm_ref_stat(model[side],
-                                                                          STAT_DLLP_DELIVERED));
+               side_name(side), side_name(far), bin(side, 1), bin(side, 2), bin(side, 3),
+               bin(side, 4), bin(side, 5), bin(side, 6), bin(side, 7));
+      $display("%s to %s: %0d replays (%0d Nak, %0d timeout, %0d retrain)", side_name(side),
+               side_name(far), replays[side], replays_nak[side], replays_timeout[side],
+               replays_retrain[side]);
+      $display("%s to %s: %0d flits corrupted and %0d rewritten by the channel", side_name(side),
+               side_name(far), corrupted[side], rewritten[side]);
+      $display("%s to %s: model: %0d flits sent, %0d new on RDI, %0d replayed, %0d NOP flits",
+               side_name(side), side_name(far), stat(side, STAT_TX_FLITS),
+               stat(side, STAT_WIRE_NEW), stat(side, STAT_WIRE_REPLAY), stat(side, STAT_WIRE_NOP));
+      $display("%s to %s: model: %0d delivered, DLLPs %0d in, %0d on RDI, %0d arrived, %0d out",
+               side_name(side), side_name(far), stat(side, STAT_DELIVERED),
+               stat(side, STAT_DLLP_OFFERED), stat(side, STAT_DLLP_WIRE),
+               stat(side, STAT_DLLP_ARRIVED), stat(side, STAT_DLLP_DELIVERED));
     end
     $display("link: %0d sessions, %0d retrains", phy_session, phy_retrains);
   endtask
@@ -362,10 +385,12 @@ module ptm_tb_top
 
   task automatic read_counters();
     for (int side = 0; side < 2; side++)
-      for (int index = 0; index < CNT_NUM; index++) read_counter(side, index, counters[side][index]);
+      for (int index = 0; index < CNT_NUM; index++)
+        read_counter(side, index, counters[side][index]);
   endtask
 
   task automatic print_counters();
+    counters_printed = 1'b1;
     read_counters();
     for (int index = 0; index < CNT_NUM; index++) begin
       ptm_cnt_e name = ptm_cnt_e'(index);
@@ -406,18 +431,17 @@ module ptm_tb_top
       expect_counter(side, CNT_MARKER_RX, ptm_ref_stat(model[far], STAT_MARKERS_RX));
       expect_counter(side, CNT_DLLP_RX_FWD, dllp_checked[side]);
       expect_counter(side, CNT_DLLP_TX_SENT, ptm_ref_stat(model[side], STAT_DLLP_WIRE));
+      expect_counter(side, CNT_DLLP_TX_IN, ptm_ref_stat(model[side], STAT_DLLP_OFFERED) +
+                     dllp_rejected[side]);
+      expect_counter(side, CNT_FDI_MARKER, ptm_ref_stat(model[side], STAT_MARKERS_TX));
+      expect_counter(side, CNT_RX_FLIT_GOOD, crc_good_seen[side]);
+      expect_counter(side, CNT_NAK_RX, naks_seen[side]);
       if (counters[side][CNT_REPLAY] < ptm_ref_stat(model[side], STAT_REPLAYS))
         tb_error($sformatf("%s: CNT_REPLAY %0d is below the %0d replays seen", side_name(side),
                            counters[side][CNT_REPLAY], ptm_ref_stat(model[side], STAT_REPLAYS)));
       expect_counter(far, CNT_RX_CRC_BAD, crc_bad_seen[far]);
     end
   endfunction
-
-  task automatic final_checks(input bit strict_dllp);
-    for (int side = 0; side < 2; side++)
-      if (ptm_ref_final(model[side], int'(strict_dllp)) < 0)
-        tb_error(ptm_ref_message(model[side]));
-  endtask
 
   function automatic void check_dllp_latency(int side);
     int late = ptm_ref_late_dllps(model[side]);
@@ -426,7 +450,18 @@ module ptm_tb_top
                          side_name(side), late));
   endfunction
 
+  task automatic final_checks(input bit strict_dllp);
+    for (int side = 0; side < 2; side++) begin
+      if (ptm_ref_final(model[side], int'(strict_dllp)) < 0)
+        tb_error(ptm_ref_message(model[side]));
+      if (phy_session == 1 && phy_retrains == 0) check_dllp_latency(side);
+    end
+  endtask
+
+
   task automatic finish(input string test);
+    if (!measurements_printed) print_measurements();
+    if (!counters_printed) print_counters();
     if (errors == 0) $display("TEST %s PASSED", test);
     else $fatal(1, "TEST %s FAILED with %0d errors", test, errors);
     $finish;
@@ -438,7 +473,8 @@ module ptm_tb_top
     flit_t flit = '0;
     int unsigned crc;
     int mismatches = ptm_ref_crc_selftest(seed);
-    if (mismatches != 0) tb_error($sformatf("model CRC differs from zlib in %0d cases", mismatches));
+    if (mismatches != 0)
+      tb_error($sformatf("model CRC differs from zlib in %0d cases", mismatches));
 
     crc = ptm_ref_crc(flit, CRC_COVER_BYTES);
     if (crc != 32'hA663_59F1) tb_error($sformatf("CRC of the all-zero flit body is %08x", crc));
@@ -462,7 +498,11 @@ module ptm_tb_top
   endtask
 
   task automatic test_smoke();
+    int unsigned status;
     bring_up();
+    apb_read(REG_STATUS, status, SIDE_A);
+    if (status[3:0] != {LINK_ACTIVE, LINK_ACTIVE} || status[6:4] != 0)
+      tb_error($sformatf("STATUS %08x with the link up and idle", status));
     flit_gap_pct = '{20, 30};
     beat_gap_pct = '{20, 10};
     marker_pct = '{10, 5};
@@ -530,7 +570,7 @@ module ptm_tb_top
     print_counters();
 
     for (int side = 0; side < 2; side++) begin
-      $display("%s receives %.4f flits per two cycles error-free and %.4f at %0d ppm flit errors (%.1f%%)",
+      $display("%s receives %.4f flits per two cycles error-free, %.4f at %0d ppm (%.1f%%)",
                side_name(side), clean[side], noisy[side], error_rate,
                100.0 * noisy[side] / clean[side]);
       if (noisy[side] < 0.85 * clean[side])
@@ -545,9 +585,11 @@ module ptm_tb_top
     send(300, 300);
     wait_drained(200000, 1'b0);
 
-    // single flits after idle periods, with an ack owed by the sender
+    // single flits after idle periods, with an ack owed by the sender and few or no DLLPs
+    dllp_interval = '{37, 41};
     for (int round = 0; round < 120; round++) begin
       int side = rng.below(2);
+      dllp_on = '{round % 2, round % 2};
       flits_left[1-side] = 1;
       repeat (rtt / 2 + 8 + rng.below(30)) @(posedge clk);
       flits_left[side] = 1 + rng.below(3);
@@ -566,6 +608,22 @@ module ptm_tb_top
                            side_name(side), rx_latency_max[side]));
       if (replays[side] != 0) tb_error("replays in an error-free latency run");
     end
+  endtask
+
+  // A round trip longer than 64 flits last, so the retry buffer runs full.
+  task automatic test_window();
+    bring_up();
+    marker_pct = '{5, 5};
+    send(3000, 3000);
+    wait_drained();
+    final_checks(1'b0);
+    print_measurements();
+    print_counters();
+    check_counters();
+    for (int side = 0; side < 2; side++)
+      if (delivery_rate(side) > 0.9)
+        tb_error($sformatf("%s receives %.4f flits per two cycles, so the buffer never ran full",
+                           side_name(side), delivery_rate(side)));
   endtask
 
   task automatic test_seq_wrap();
@@ -610,13 +668,18 @@ module ptm_tb_top
     $display("cycle %0d: reset of %s", cycle, side_name(side));
     rst_n[side] <= 1'b0;
     repeat (10 + rng.below(10)) @(posedge clk);
+
+    // a read whose access phase waits through the last reset cycles and ends in the first one after
     psel[side] <= 1'b1;
     penable[side] <= 1'b0;
     pwrite[side] <= 1'b0;
     paddr[side] <= REG_ID;
     @(posedge clk);
-    rst_n[side] <= 1'b1;
     penable[side] <= 1'b1;
+    repeat (1 + rng.below(2)) @(posedge clk);
+    if (pready[side] !== 1'b0) tb_error("pready high in reset");
+    if (trace) $display("cycle %0d: rst_n rises after this edge, access phase held", cycle);
+    rst_n[side] <= 1'b1;
     @(posedge clk);
     if (pready[side] !== 1'b1 || prdata[side] !== PTM_ID_VALUE)
       tb_error($sformatf("%s: read of ID in the first cycle after reset gave %08x, pready %b",
@@ -753,7 +816,8 @@ module ptm_tb_top
     print_measurements();
     print_counters();
     check_counters();
-    if (hit_count[SIDE_A] != 0 || hit_count[SIDE_B] != 0) tb_error("not every aimed error was made");
+    if (hit_count[SIDE_A] != 0 || hit_count[SIDE_B] != 0)
+      tb_error("not every aimed error was made");
   endtask
 
   task automatic test_dllp_straddle();
@@ -867,6 +931,184 @@ module ptm_tb_top
     expect_counter_above(SIDE_B, CNT_NIO_REQ, 0);
   endtask
 
+
+  // link events
+
+  task automatic test_link_error();
+    bring_up();
+    flit_gap_pct = '{10, 10};
+    marker_pct = '{5, 5};
+    send(-1, -1);
+    repeat (1200) @(posedge clk);
+    force_link_error = 1'b1;
+    wait_link_state(LINK_RESET);
+    wait_link_up();
+    repeat (1500) @(posedge clk);
+    stop_and_drain();
+    if (!error_seen[SIDE_A] || !error_seen[SIDE_B])
+      tb_error("fdi_pl_state_sts never showed LinkError");
+    if (phy_session != 2) tb_error($sformatf("%0d link sessions, expected two", phy_session));
+  endtask
+
+  task automatic test_link_toggle();
+    bring_up();
+    flit_gap_pct = '{10, 10};
+    send(-1, -1);
+    for (int round = 0; round < 3; round++) begin
+      repeat (800 + 300 * round) @(posedge clk);
+      apb_write(REG_CTRL, 0, round % 2);
+      wait_link_state(LINK_RESET);
+      repeat (50) @(posedge clk);
+      apb_write(REG_CTRL, 1 << CTRL_LINK_EN_BIT, round % 2);
+      wait_link_up();
+    end
+    repeat (1000) @(posedge clk);
+    stop_and_drain();
+    if (phy_session != 4) tb_error($sformatf("%0d link sessions, expected four", phy_session));
+  endtask
+
+  // A mode write while the link is up waits for the next link-up.
+  task automatic test_mode_switch();
+    int unsigned status;
+    bring_up(1'b0);
+    marker_pct = '{20, 20};
+    send(-1, -1);
+    repeat (600) @(posedge clk);
+    apb_write(REG_CTRL, (1 << CTRL_MODE_LO_BIT) | (1 << CTRL_LINK_EN_BIT));
+    repeat (600) @(posedge clk);
+    apb_read(REG_STATUS, status, SIDE_A);
+    if (status[4] != 1'b0) tb_error("the mode changed while the link was up");
+    apb_write(REG_CTRL, 1 << CTRL_MODE_LO_BIT, SIDE_B);
+    wait_link_state(LINK_RESET);
+    apb_write(REG_CTRL, (1 << CTRL_MODE_LO_BIT) | (1 << CTRL_LINK_EN_BIT), SIDE_B);
+    wait_link_up();
+    apb_read(REG_STATUS, status, SIDE_A);
+    if (status[4] != 1'b1) tb_error("the mode did not change at the link-up");
+    repeat (1200) @(posedge clk);
+    stop_and_drain();
+  endtask
+
+  // Timer periods seen at the ports, each within the specification's tolerance of 8 cycles.
+  function automatic void expect_period(string name, longint seen, int programmed);
+    $display("%s: programmed %0d cycles, seen %0d between the port events", name, programmed,
+             seen);
+    if (seen < programmed - 8 || seen > programmed + 8)
+      tb_error($sformatf("%s period %0d, programmed %0d", name, seen, programmed));
+  endfunction
+
+  task automatic test_timers();
+    int ack_delay = 50;
+    int nak_retry = 300;
+    int replay_timeout = 500;
+    int waited;
+    int nops;
+    reset_both();
+    apb_write(REG_ACK_DELAY, ack_delay);
+    apb_write(REG_NAK_RETRY, nak_retry);
+    apb_write(REG_REPLAY_TIMEOUT, replay_timeout);
+    configure(SIDE_BOTH, 1'b0);
+    wait_link_up();
+    dllp_on = '{1'b0, 1'b0};
+    send(0, 0);
+    repeat (300) @(posedge clk);
+
+    // ack delay: a NOP flit carries the ack for a lone flit
+    nops = nops_sent[SIDE_A];
+    flits_left[SIDE_B] = 1;
+    waited = 0;
+    while (nops_sent[SIDE_A] == nops && waited++ < 2000) @(posedge clk);
+    expect_period("ACK_DELAY", nop_start[SIDE_A] - payload_arrival[SIDE_A], ack_delay);
+    repeat (300) @(posedge clk);
+
+    // replay timeout: the acks for a lone flit are lost
+    blackout[SIDE_B] = 1'b1;
+    flits_left[SIDE_A] = 1;
+    wait_for(COUNT_TIMEOUT_REPLAYS, SIDE_A, 1, 3000, "a replay timeout");
+    expect_period("REPLAY_TIMEOUT", replay_started[SIDE_A] - new_start[SIDE_A], replay_timeout);
+    blackout[SIDE_B] = 1'b0;
+    wait_drained(20000, 1'b0, 600);
+
+    // Nak retry: the flits that would end the Nak episode are lost
+    nak_start[SIDE_B].delete();
+    blackout[SIDE_A] = 1'b1;
+    flits_left[SIDE_A] = 1;
+    waited = 0;
+    while (nak_start[SIDE_B].size() < 2 && waited++ < 3000) @(posedge clk);
+    if (nak_start[SIDE_B].size() < 2) tb_error("B did not repeat its Nak");
+    else expect_period("NAK_RETRY", nak_start[SIDE_B][1] - nak_start[SIDE_B][0], nak_retry);
+    blackout[SIDE_A] = 1'b0;
+    wait_drained();
+    final_checks(1'b0);
+    print_counters();
+  endtask
+
+
+  // Random traffic settings with link events, resets and error bursts thrown in.
+  task automatic test_stress();
+    ptm_rng rng = new(longint'(seed) * 97 + 3);
+    int base_ber;
+    bit lo = rng.below(2);
+    if (ber_ppm == 0) ber_ppm = 2000;
+    base_ber = ber_ppm;
+    bring_up(lo);
+    for (int side = 0; side < 2; side++) begin
+      flit_gap_pct[side] = rng.below(40);
+      beat_gap_pct[side] = rng.below(30);
+      marker_pct[side] = rng.below(25);
+      stall_pct[side] = rng.below(40);
+      dllp_gap_pct[side] = rng.below(40);
+      ofc_pct[side] = rng.below(60);
+      other_dllp_pct[side] = rng.below(20);
+    end
+    send(-1, -1);
+
+    for (int round = 0; round < 12; round++) begin
+      int side = rng.below(2);
+      int choice = rng.below(8);
+      repeat (300 + rng.below(1500)) @(posedge clk);
+      $display("cycle %0d: stress event %0d on %s", cycle, choice, side_name(side));
+      case (choice)
+        0: force_retrain = 1'b1;
+        1: begin
+          force_link_error = 1'b1;
+          wait_link_state(LINK_RESET);
+        end
+        2: begin
+          rst_n[side] <= 1'b0;
+          repeat (5 + rng.below(30)) @(posedge clk);
+          rst_n[side] <= 1'b1;
+          @(posedge clk);
+          configure(side, lo);
+        end
+        3: begin
+          apb_write(REG_CTRL, int'(lo) << CTRL_MODE_LO_BIT, side);
+          wait_link_state(LINK_RESET);
+          repeat (rng.below(100)) @(posedge clk);
+          apb_write(REG_CTRL, (int'(lo) << CTRL_MODE_LO_BIT) | (1 << CTRL_LINK_EN_BIT), side);
+        end
+        4: begin
+          blackout[side] = 1'b1;
+          repeat (50 + rng.below(350)) @(posedge clk);
+          blackout[side] = 1'b0;
+        end
+        5: stall_pct[side] = rng.below(70);
+        6: begin
+          stall_hold = '{1'b1, 1'b1};
+          repeat (100 + rng.below(200)) @(posedge clk);
+          stall_hold = '{1'b0, 1'b0};
+        end
+        default: begin
+          ber_ppm = 50000;
+          repeat (100 + rng.below(300)) @(posedge clk);
+          ber_ppm = base_ber;
+        end
+      endcase
+      wait_link_up(20000);
+    end
+    repeat (1000) @(posedge clk);
+    stop_and_drain();
+  endtask
+
   // bad input
 
   function automatic void expect_error_bit(int side, int unsigned status, int error_class);
@@ -890,6 +1132,8 @@ module ptm_tb_top
                              input int counter, input int error_class, input bit lo = 1'b0);
     int far = 1 - side;
     int unsigned log;
+    logic [7:0] distance;
+    bit fields_ok;
     bring_up(lo);
     flit_gap_pct = '{20, 20};
     send(-1, -1);
@@ -903,8 +1147,17 @@ module ptm_tb_top
     expect_counter(far, counter, 1);
     if (error_class >= 0) begin
       check_first_error(far, error_class, log);
-      if (error_class == ERR_RX_OUT_OF_WINDOW && log[15:8] != 8'(log[7:0] + 8'd100))
-        tb_error($sformatf("ERR_LOG %08x: SEQ is not the expected one plus 100", log));
+      distance = log[15:8] - log[7:0];
+      case (error_class)
+        ERR_RX_OUT_OF_WINDOW: fields_ok = distance == 8'd100;
+        ERR_RX_KIND_RSVD: fields_ok = distance == 8'd0;
+        ERR_RX_NOP_SEQ: fields_ok = distance == 8'd99;
+        ERR_NAK_RETIRED: fields_ok = distance >= 8'd192;
+        ERR_ACK_BAD: fields_ok = distance >= 8'd65 && distance < 8'd192;
+        default: fields_ok = log[15:0] == 16'h0;
+      endcase
+      if (!fields_ok)
+        tb_error($sformatf("ERR_LOG %08x: sequence fields do not fit the fault", log));
     end
   endtask
 
@@ -1107,6 +1360,7 @@ module ptm_tb_top
       "replay_storm": test_replay_storm();
       "latency": test_latency();
       "seq_wrap": test_seq_wrap();
+      "window": test_window();
       "backpressure": test_backpressure();
       "reset_a": test_reset(SIDE_A);
       "reset_b": test_reset(SIDE_B);
@@ -1122,19 +1376,28 @@ module ptm_tb_top
       "idle_update_fc": test_idle_update_fc();
       "refresh_nio": test_refresh_nio();
       "lo_mode": test_lo_mode();
+      "link_error": test_link_error();
+      "link_toggle": test_link_toggle();
+      "mode_switch": test_mode_switch();
+      "timers": test_timers();
+      "stress", "stress_w32": test_stress();
       "bad_seq_window":
       test_bad_rx(SIDE_A, HIT_PAYLOAD, FAULT_SEQ_AHEAD, CNT_RX_OUT_OF_WINDOW, ERR_RX_OUT_OF_WINDOW);
-      "bad_kind": test_bad_rx(SIDE_A, HIT_PAYLOAD, FAULT_KIND_RSVD, CNT_RX_KIND_RSVD, ERR_RX_KIND_RSVD);
-      "bad_nop_seq": test_bad_rx(SIDE_A, HIT_NOP, FAULT_SEQ_AHEAD, CNT_RX_NOP_SEQ_BAD, ERR_RX_NOP_SEQ);
+      "bad_kind":
+      test_bad_rx(SIDE_A, HIT_PAYLOAD, FAULT_KIND_RSVD, CNT_RX_KIND_RSVD, ERR_RX_KIND_RSVD);
+      "bad_nop_seq":
+      test_bad_rx(SIDE_A, HIT_NOP, FAULT_SEQ_AHEAD, CNT_RX_NOP_SEQ_BAD, ERR_RX_NOP_SEQ);
       "bad_nak_retired":
       test_bad_rx(SIDE_B, HIT_PAYLOAD, FAULT_NAK_RETIRED, CNT_NAK_RETIRED, ERR_NAK_RETIRED);
       "bad_ack": test_bad_rx(SIDE_B, HIT_PAYLOAD, FAULT_ACK_AHEAD, CNT_ACK_BAD, ERR_ACK_BAD);
       "bad_flag_zero":
       test_bad_rx(SIDE_A, HIT_ZERO_DLP, FAULT_FLAG_ZERO, CNT_DLP_FLAG_ZERO, ERR_DLP_FLAG_ZERO);
-      "bad_rx_dllp": test_bad_rx(SIDE_A, HIT_PAYLOAD, FAULT_DLP_UNCLASSIFIED, CNT_DLLP_RX_UNCLASSIFIED,
-                                 ERR_DLLP_RX_UNCLASSIFIED);
-      "bad_lo_dlp_marker": test_bad_rx(SIDE_A, HIT_PAYLOAD, FAULT_DLP_MARKER, CNT_LO_DLP_MARKER,
-                                       ERR_LO_DLP_MARKER, 1'b1);
+      "bad_rx_dllp":
+      test_bad_rx(SIDE_A, HIT_PAYLOAD, FAULT_DLP_UNCLASSIFIED, CNT_DLLP_RX_UNCLASSIFIED,
+                  ERR_DLLP_RX_UNCLASSIFIED);
+      "bad_lo_dlp_marker":
+      test_bad_rx(SIDE_A, HIT_PAYLOAD, FAULT_DLP_MARKER, CNT_LO_DLP_MARKER, ERR_LO_DLP_MARKER,
+                  1'b1);
       "bad_dllp_tx": test_bad_dllp_tx();
       "bad_marker_flag": test_bad_marker_flag(1'b0);
       "bad_wrong_mode": test_bad_marker_flag(1'b1);

@@ -140,7 +140,7 @@ module ptm_dllp_tx_tb
     ptm_cls_result_t result;
     int first;
     result = '0;
-    first = ofc ? CLS_ROWS_PER_KIND : 0;
+    first  = ofc ? CLS_ROWS_PER_KIND : 0;
     for (int row = first + CLS_ROWS_PER_KIND - 1; row >= first; row--) begin
       if (rows[row].valid && ((byte0 & rows[row].mask) == (rows[row].match & rows[row].mask))) begin
         result.hit = 1'b1;
@@ -188,7 +188,7 @@ module ptm_dllp_tx_tb
       end
       expected.replaced++;
       slots[slot].value = value;
-      slots[slot].ofc = ofc;
+      slots[slot].ofc   = ofc;
     end else begin
       slots[slot].valid = 1'b1;
       slots[slot].value = value;
@@ -207,8 +207,13 @@ module ptm_dllp_tx_tb
       if (history[slot][i].accepted_at < cycle) newest = i;
     if (newest < 0) fail($sformatf("pick from slot %0d, which accepted nothing", slot));
     else if (history[slot][newest].value !== value || history[slot][newest].ofc !== ofc)
-      fail($sformatf("slot %0d sent %h, but accepted %h at cycle %0d before this pick", slot,
-                     value, history[slot][newest].value, history[slot][newest].accepted_at));
+      fail($sformatf(
+           "slot %0d sent %h, but accepted %h at cycle %0d before this pick",
+           slot,
+           value,
+           history[slot][newest].value,
+           history[slot][newest].accepted_at
+           ));
     picked_total++;
   endtask
 
@@ -219,7 +224,7 @@ module ptm_dllp_tx_tb
                              input logic picked, input ptm_cls_row_t [CLS_ROWS-1:0] rows);
     logic avail_model;
     logic took;
-    int head;
+    int   head;
 
     if (state == LINK_RESET) begin
       flush_model();
@@ -234,8 +239,14 @@ module ptm_dllp_tx_tb
       fail($sformatf("avail %b, model %b", pick.avail, avail_model));
     end else if (avail_model) begin
       if (pick.dllp !== slots[head].value || pick.ofc !== slots[head].ofc)
-        fail($sformatf("head %h ofc %b, model slot %0d %h ofc %b", pick.dllp, pick.ofc, head,
-                       slots[head].value, slots[head].ofc));
+        fail($sformatf(
+             "head %h ofc %b, model slot %0d %h ofc %b",
+             pick.dllp,
+             pick.ofc,
+             head,
+             slots[head].value,
+             slots[head].ofc
+             ));
       took = picked;
     end
 
@@ -287,8 +298,11 @@ module ptm_dllp_tx_tb
       nio_rises++;
       nio_pick_at = -1;
       if (head_waited() + REFRESH_SLACK < refresh_period)
-        fail($sformatf("nio_req rose with the head waiting %0d cycles, REFRESH %0d", head_waited(),
-                       refresh_period));
+        fail($sformatf(
+             "nio_req rose with the head waiting %0d cycles, REFRESH %0d",
+             head_waited(),
+             refresh_period
+             ));
     end
     if (seen_now && nio_seen && nio_pick_at >= 0 && cycle >= nio_pick_at + 2
         && head_waited() + REFRESH_SLACK < refresh_period)
@@ -296,8 +310,9 @@ module ptm_dllp_tx_tb
     if (seen_now && pick_took && nio_pick_at < 0) nio_pick_at = cycle;
     if (pick_took) last_pick = cycle;
     if (!seen_now && head_waited() > refresh_period + REFRESH_SLACK && cycle > last_pick + 2)
-      fail($sformatf("no nio_req with the head waiting %0d cycles, REFRESH %0d", head_waited(),
-                     refresh_period));
+      fail($sformatf(
+           "no nio_req with the head waiting %0d cycles, REFRESH %0d", head_waited(), refresh_period
+           ));
     nio_seen = seen_now;
   endtask
 
@@ -319,10 +334,23 @@ module ptm_dllp_tx_tb
       if (events.dllp_tx.nio_req) seen.nio_req++;
       if (link_state == LINK_RESET && nio_req) fail("nio_req during link reset");
       if (trace)
-        $display("%0d: state %0d in %b %h ofc %b | pick %b avail %b %h | nio %b | model %0d waiting, head waited %0d | ev %b sent %0d/%0d",
-                 cycle, link_state, dllp_valid, dllp_data, dllp_ofc, pick.pick, pick.avail, pick.dllp,
-                 nio_req, order.size(), head_waited(), events.dllp_tx, seen.dllp_sent,
-                 expected.dllp_sent);
+        $display(
+            "%0d: state %0d in %b %h ofc %b | pick %b avail %b %h | nio %b | model %0d waiting, head waited %0d | ev %b sent %0d/%0d",
+            cycle,
+            link_state,
+            dllp_valid,
+            dllp_data,
+            dllp_ofc,
+            pick.pick,
+            pick.avail,
+            pick.dllp,
+            nio_req,
+            order.size(),
+            head_waited(),
+            events.dllp_tx,
+            seen.dllp_sent,
+            expected.dllp_sent
+        );
       if (link_state != LINK_RESET) check_nio(nio_req, pick.pick && pick.avail);
       model_cycle(link_state, dllp_valid, dllp_data, dllp_ofc, pick.pick, table_rows);
     end
@@ -352,8 +380,8 @@ module ptm_dllp_tx_tb
         wait_cycles($urandom_range(stall_max, 1));
       end
       dllp_valid <= 1'b1;
-      dllp_data <= value[beat*DLLP_W+:DLLP_W];
-      dllp_ofc <= (flip_ofc && beat == BEATS - 1) ? !ofc : ofc;
+      dllp_data  <= value[beat*DLLP_W+:DLLP_W];
+      dllp_ofc   <= (flip_ofc && beat == BEATS - 1) ? !ofc : ofc;
       @(posedge clk);
     end
     dllp_valid <= 1'b0;
@@ -600,8 +628,8 @@ module ptm_dllp_tx_tb
     for (int s = 0; s < 5; s++) send_dllp(make_dllp({4'(s), 4'h1}, 1'b0), 1'b0);
     // reset in mid-DLLP: the half DLLP is dropped and framing restarts
     dllp_valid <= 1'b1;
-    dllp_data <= DLLP_W'(32'h0000_0161);
-    dllp_ofc <= 1'b0;
+    dllp_data  <= DLLP_W'(32'h0000_0161);
+    dllp_ofc   <= 1'b0;
     link_state <= LINK_RESET;
     @(posedge clk);
     dllp_valid <= 1'b0;
@@ -625,6 +653,18 @@ module ptm_dllp_tx_tb
     send_dllp(make_dllp(8'hB1, 1'b0), 1'b0);
     wait_cycles(4);
     drain();
+    // Retrain keeps the slots and takes DLLPs, including one straddling the change
+    send_dllp(make_dllp(8'h15, 1'b0), 1'b0);
+    fork
+      send_dllp(make_dllp(8'h25, 1'b1), 1'b1);
+      link_state <= LINK_RETRAIN;
+    join
+    send_dllp(make_dllp(8'h35, 1'b0), 1'b0);
+    wait_cycles(6);
+    link_state <= LINK_ACTIVE;
+    wait_cycles(2);
+    drain();
+
     // unit reset alone in mid-traffic; the counts start again with it
     wait_cycles(4);
     compare_counts();
@@ -644,8 +684,8 @@ module ptm_dllp_tx_tb
     ptm_cls_row_t [CLS_ROWS-1:0] rows;
     rows = '0;
     for (int index = 0; index < CLS_ROWS; index++) begin
-      rows[index] = row(8'($urandom), 8'($urandom) & 8'hF0, $urandom_range(SLOTS - 1),
-                        $urandom_range(1));
+      rows[index] =
+          row(8'($urandom), 8'($urandom) & 8'hF0, $urandom_range(SLOTS - 1), $urandom_range(1));
       rows[index].valid = $urandom_range(9) != 0;
     end
     rows[CLS_ROWS_PER_KIND-1] = row(8'h00, 8'h00, $urandom_range(SLOTS - 1), 1'b1);
@@ -656,14 +696,14 @@ module ptm_dllp_tx_tb
   task automatic test_random();
     random_table();
     stall_permille = 300;
-    pick_permille = 400;
-    pick_free_run = 1'b1;
+    pick_permille  = 400;
+    pick_free_run  = 1'b1;
     refresh_period <= 16'($urandom_range(60, 10));
     for (int n = 0; n < 3000; n++) begin
       logic ofc;
       logic [7:0] byte0;
       int fault;
-      ofc = $urandom_range(1);
+      ofc   = $urandom_range(1);
       byte0 = 8'($urandom);
       fault = $urandom_range(99);
       if (fault == 0) send_dllp(32'h0, ofc);
@@ -694,19 +734,19 @@ module ptm_dllp_tx_tb
     if (seen.replaced != expected.replaced)
       fail($sformatf("replaced %0d, model %0d", seen.replaced, expected.replaced));
     if (seen.drop_noreplace != expected.drop_noreplace)
-      fail($sformatf("drop_noreplace %0d, model %0d", seen.drop_noreplace,
-                     expected.drop_noreplace));
+      fail($sformatf("drop_noreplace %0d, model %0d", seen.drop_noreplace, expected.drop_noreplace
+           ));
     if (seen.drop_unclassified != expected.drop_unclassified)
-      fail($sformatf("drop_unclassified %0d, model %0d", seen.drop_unclassified,
-                     expected.drop_unclassified));
+      fail($sformatf(
+           "drop_unclassified %0d, model %0d", seen.drop_unclassified, expected.drop_unclassified));
     if (seen.drop_zero != expected.drop_zero)
       fail($sformatf("drop_zero %0d, model %0d", seen.drop_zero, expected.drop_zero));
     if (seen.drop_ofc_bit31 != expected.drop_ofc_bit31)
-      fail($sformatf("drop_ofc_bit31 %0d, model %0d", seen.drop_ofc_bit31,
-                     expected.drop_ofc_bit31));
+      fail($sformatf("drop_ofc_bit31 %0d, model %0d", seen.drop_ofc_bit31, expected.drop_ofc_bit31
+           ));
     if (seen.drop_ofc_change != expected.drop_ofc_change)
-      fail($sformatf("drop_ofc_change %0d, model %0d", seen.drop_ofc_change,
-                     expected.drop_ofc_change));
+      fail($sformatf(
+           "drop_ofc_change %0d, model %0d", seen.drop_ofc_change, expected.drop_ofc_change));
     if (seen.nio_req != nio_rises)
       fail($sformatf("nio_req events %0d, rises on the port %0d", seen.nio_req, nio_rises));
     if (seen.dllp_in != expected.dllp_in)

@@ -27,18 +27,17 @@ module ptm_retry_tb;
   } flit_t;
 
   typedef struct {
-    start_e        kind;
-    int            seq;
-    longint        started_at;
-    logic [7:0]    ack_seq;
-    logic          nak;
-    int            next_at_start;
-    int            acked_at_start;
+    start_e     kind;
+    int         seq;
+    logic [7:0] ack_seq;
+    logic       nak;
+    int         next_at_start;
+    int         acked_at_start;
     // what an open start may turn out to be
-    bit            nop_allowed;
-    bit            timeout_allowed;
-    int            epoch;
-    int            timer_at_start;
+    bit         nop_allowed;
+    bit         timeout_allowed;
+    int         epoch;
+    int         timer_at_start;
   } start_t;
 
   logic clk = 1'b0;
@@ -72,22 +71,21 @@ module ptm_retry_tb;
       .SEQ_W (SEQ_W),
       .BEAT_W(BEAT_W)
   ) u_order_sva (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .state         (ctrl.state),
-      .pop           (in.pop),
-      .head_beat     (in.head_beat),
-      .head_data     (in.data),
-      .issue         (out.issue),
-      .credit        (out.credit),
-      .valid         (out.valid),
-      .beat          (out.beat),
-      .data          (out.data),
-      .replay        (out.replay),
-      .rx_valid      (ack.rx_valid),
-      .rx_nak        (ack.rx_nak),
-      .rx_seq        (ack.rx_seq),
-      .replay_timeout(ev.retry.replay_timeout)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .state    (ctrl.state),
+      .pop      (in.pop),
+      .head_beat(in.head_beat),
+      .head_data(in.data),
+      .issue    (out.issue),
+      .credit   (out.credit),
+      .valid    (out.valid),
+      .beat     (out.beat),
+      .data     (out.data),
+      .replay   (out.replay),
+      .rx_valid (ack.rx_valid),
+      .rx_nak   (ack.rx_nak),
+      .rx_seq   (ack.rx_seq)
   );
 
   //--------------------------------------------------------------------------
@@ -171,23 +169,32 @@ module ptm_retry_tb;
   bit far_enable;
   bit traffic_on;
   bit hold_beat1;
+  bit owed_now;
+  bit nak_now;
+  bit avail_hold;
 
   //--------------------------------------------------------------------------
   // Reference model of the transmit side
   //--------------------------------------------------------------------------
 
   int next_seq;
+  int next_at_cycle_start;
   int acked;
   flit_t store[SEQ_MOD];
   bit replay_on;
   int replay_ptr;
   int replay_epoch;
+  longint replay_started_at;
   int timer;
   int timer_overdue;
   int nak_run_count;
   bit run_stopped;
+  // A Nak that asked for nothing owes a NOP flit. The flit must come unless another one starts
+  // first (nop_owed), and a NOP flit stays allowed until one starts (nop_owed_loose).
   bit nop_owed;
   bit nop_owed_loose;
+  // The timer reached REPLAY_TIMEOUT, within the port tolerance, since the last replay started.
+  // A retirement after that does not cancel a replay the unit has already requested.
   bit expiry_window;
   int owed_for;
   start_t starts[$];
@@ -251,15 +258,17 @@ module ptm_retry_tb;
     new_beat1_due = 1'b0;
   endfunction
 
+  // two requests for the same restart in one cycle start one replay
   function automatic void start_replay(input int from);
     replay_epoch++;
     expiry_window = 1'b0;
-    expected.replay_start++;
+    if (replay_started_at != cycle) expected.replay_start++;
+    replay_started_at = cycle;
     timer = 0;
     if (from == next_seq) begin
       replay_on = 1'b0;
     end else begin
-      replay_on = 1'b1;
+      replay_on  = 1'b1;
       replay_ptr = from;
     end
   endfunction
@@ -270,7 +279,7 @@ module ptm_retry_tb;
     nak_run_count++;
     if (nak_run_count >= nak_run) begin
       nak_run_count = 0;
-      run_stopped = 1'b1;
+      run_stopped   = 1'b1;
       expected.retrain_req++;
       retrain_due++;
       retrain_due_at = cycle;
@@ -293,7 +302,8 @@ module ptm_retry_tb;
     int r;
     int ack_bad_before;
     int retired_before;
-    u = unacked();
+    // a flit started in this cycle is not yet unacked for the ack
+    u = wrap(next_at_cycle_start - 1 - acked);
     r = wrap(seq - acked);
     ack_bad_before = expected.ack_bad;
     retired_before = expected.nak_retired;
@@ -422,7 +432,7 @@ module ptm_retry_tb;
   function automatic void flush_link();
     out_q.delete();
     half_sent = 1'b0;
-    reserved = 0;
+    reserved  = 0;
     forward_line.delete();
     return_line.delete();
     far_expected = 0;
@@ -456,12 +466,16 @@ module ptm_retry_tb;
           flit_t reference;
           reference = sent_new.pop_front();
           if (payload0(flit.beat0) !== payload0(reference.beat0) || flit.beat1 !== reference.beat1)
-            fail($sformatf("far side got SEQ %0d with data of serial %0d, expected serial %0d",
-                           seq, flit.beat0[32+:32], reference.serial));
+            fail($sformatf(
+                 "far side got SEQ %0d with data of serial %0d, expected serial %0d",
+                 seq,
+                 flit.beat0[32+:32],
+                 reference.serial
+                 ));
         end
         delivered++;
         far_expected = wrap(far_expected + 1);
-        far_episode = 1'b0;
+        far_episode  = 1'b0;
       end else if (d >= SEQ_MOD - DEPTH) begin
         duplicates++;
       end else if (d < DEPTH) begin
@@ -516,12 +530,13 @@ module ptm_retry_tb;
     end
 
     // far receiver
-    while (forward_line.size() != 0 && forward_line[0].due <= cycle) far_receive(forward_line.pop_front());
+    while (forward_line.size() != 0 && forward_line[0].due <= cycle)
+      far_receive(forward_line.pop_front());
     if (far_episode && far_nak_sent && link_state == LINK_ACTIVE) begin
       far_nak_timer++;
       if (far_nak_timer >= far_nak_retry) begin
         far_nak_wanted = 1'b1;
-        far_nak_sent = 1'b0;
+        far_nak_sent   = 1'b0;
       end
     end
     if (!far_episode && !far_nak_wanted) far_nak_sent = 1'b0;
@@ -533,13 +548,13 @@ module ptm_retry_tb;
       if (far_countdown == 0) begin
         wire_ack_t message;
         far_countdown = far_period;
-        message.due = cycle + link_delay;
-        message.nak = far_nak_wanted;
-        message.seq = wrap(far_expected - 1);
+        message.due   = cycle + link_delay;
+        message.nak   = far_nak_wanted;
+        message.seq   = wrap(far_expected - 1);
         if (far_nak_wanted) begin
           far_nak_wanted = 1'b0;
-          far_nak_sent = 1'b1;
-          far_nak_timer = 0;
+          far_nak_sent   = 1'b1;
+          far_nak_timer  = 0;
         end
         if ($urandom_range(999) >= return_loss_permille) return_line.push_back(message);
       end
@@ -566,14 +581,16 @@ module ptm_retry_tb;
       return;
     end
     start = starts[0];
-    if (beat_index != beats_out) fail($sformatf("beat %b, expected beat %0d", beat_index, beats_out));
+    if (beat_index != beats_out)
+      fail($sformatf("beat %b, expected beat %0d", beat_index, beats_out));
 
     if (!beat_index) begin
       kind = data[1:0];
-      seq = data[B0_SEQ_LSB+:8];
+      seq  = data[B0_SEQ_LSB+:8];
       if (data[HDR_RSVD_BIT] !== 1'b0) fail("reserved header bit set");
       if (data[B0_ACK_LSB+:8] !== start.ack_seq)
-        fail($sformatf("ACK_SEQ %0d, ack_seq at the start %0d", data[B0_ACK_LSB+:8], start.ack_seq));
+        fail($sformatf("ACK_SEQ %0d, ack_seq at the start %0d", data[B0_ACK_LSB+:8], start.ack_seq
+             ));
       if (data[HDR_NAK_BIT] !== start.nak)
         fail($sformatf("ack type %b, nak_sent at the start %b", data[HDR_NAK_BIT], start.nak));
 
@@ -583,10 +600,11 @@ module ptm_retry_tb;
           if (!start.nop_allowed) fail("NOP flit started, none due");
           start.kind = START_NOP;
           expected.flit_nop++;
-        end else if (kind == KIND_PAYLOAD && is_replay && start.timeout_allowed
-                     && seq == wrap(start.acked_at_start + 1)) begin
+        end else if (kind == KIND_PAYLOAD && is_replay && start.timeout_allowed && seq == wrap(
+                start.acked_at_start + 1
+            )) begin
           start.kind = START_REPLAY;
-          start.seq = seq;
+          start.seq  = seq;
           expected.flit_replay++;
           expected.replay_timeout++;
           expected.replay_start++;
@@ -600,11 +618,17 @@ module ptm_retry_tb;
           end
           expiry_window = 1'b0;
         end else begin
-          fail($sformatf("start of kind %0d, replay flag %b, SEQ %0d not explained (acked %0d, next %0d, timer %0d)",
-                         kind, is_replay, seq, start.acked_at_start, start.next_at_start,
-                         start.timer_at_start));
+          fail($sformatf(
+               "start of kind %0d, replay flag %b, SEQ %0d not explained (acked %0d, next %0d, timer %0d)",
+               kind,
+               is_replay,
+               seq,
+               start.acked_at_start,
+               start.next_at_start,
+               start.timer_at_start
+               ));
           start.kind = kind == KIND_NOP ? START_NOP : START_REPLAY;
-          start.seq = seq;
+          start.seq  = seq;
         end
         starts[0] = start;
       end
@@ -618,13 +642,18 @@ module ptm_retry_tb;
         if (data[BEAT_W-1:32] !== '0 || data[7:4] !== 4'h0 || data[15:8] !== 8'h0)
           fail("NOP flit with nonzero payload in beat 0");
       end else begin
-        if (kind != KIND_PAYLOAD) fail($sformatf("flit kind %0d where a payload flit was due", kind));
+        if (kind != KIND_PAYLOAD)
+          fail($sformatf("flit kind %0d where a payload flit was due", kind));
         if (seq != start.seq) fail($sformatf("SEQ %0d, expected %0d", seq, start.seq));
         if (is_replay !== (start.kind == START_REPLAY))
           fail($sformatf("replay flag %b for SEQ %0d", is_replay, seq));
         if (payload0(data) !== payload0(store[start.seq].beat0))
-          fail($sformatf("beat 0 of SEQ %0d differs from what was written (serial %0d, stored %0d)",
-                         start.seq, data[32+:32], store[start.seq].serial));
+          fail($sformatf(
+               "beat 0 of SEQ %0d differs from what was written (serial %0d, stored %0d)",
+               start.seq,
+               data[32+:32],
+               store[start.seq].serial
+               ));
         if (dlp_fixed !== store[start.seq].dlp_fixed)
           fail($sformatf("dlp_fixed %b for SEQ %0d", dlp_fixed, start.seq));
       end
@@ -661,7 +690,6 @@ module ptm_retry_tb;
   task automatic check_start(input logic popped_beat0, input logic sent_ack, input logic sent_nak,
                              input int u_before);
     start_t start;
-    start.started_at = cycle;
     start.ack_seq = ack_seq;
     start.nak = sent_nak;
     start.next_at_start = next_seq;
@@ -684,13 +712,13 @@ module ptm_retry_tb;
       if (replay_on) fail("new flit started while a replay was pending");
       if (u_before >= DEPTH) fail($sformatf("new flit started with %0d unacked", u_before));
       start.kind = START_NEW;
-      start.seq = next_seq;
+      start.seq  = next_seq;
       expected.flit_new++;
       store[next_seq] = new_flit;
       next_seq = wrap(next_seq + 1);
     end else if (replay_on) begin
       start.kind = START_REPLAY;
-      start.seq = replay_ptr;
+      start.seq  = replay_ptr;
       expected.flit_replay++;
       replay_ptr = wrap(replay_ptr + 1);
       if (replay_ptr == next_seq) replay_on = 1'b0;
@@ -713,33 +741,50 @@ module ptm_retry_tb;
   int idle_due;
   int idle_new;
   int idle_replay;
-  int flush_pending;
   int unresolved;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_model();
       flush_link();
+      seen = '{default: 0};
+      expected = '{default: 0};
+      unresolved = 0;
       ingress_q.delete();
       arrive_next = 1'b0;
       next_beat_index = 1'b0;
       last_state = LINK_RESET;
       last_start = -10;
       beats_out = 0;
+      head_valid <= 1'b0;
+      head_beat <= 1'b0;
+      head_data <= '0;
+      flit_ready <= 1'b0;
+      head_marker <= 1'b0;
+      head_dlp_fixed <= 1'b0;
+      credit <= 1'b0;
+      rx_valid <= 1'b0;
+      rx_nak <= 1'b0;
+      rx_seq <= '0;
+      ack_seq <= '1;
+      ack_owed <= 1'b0;
+      nak_req <= 1'b0;
+      avail <= 1'b0;
     end else begin
       logic issue;
       logic popped;
       logic popped_beat;
       logic new_start;
-      int u_before;
-      bit got_ack;
+      int   u_before;
+      bit   got_ack;
       logic got_nak;
-      int got_seq;
+      int   got_seq;
 
       issue = txbeat.issue;
       popped = ingress.pop;
       popped_beat = ingress.head_beat;
       u_before = unacked();
+      next_at_cycle_start = next_seq;
       new_start = popped && !popped_beat && !new_beat1_due;
 
       if (events.retry.flit_new) seen.flit_new++;
@@ -755,10 +800,33 @@ module ptm_retry_tb;
       seen.flush_flits += events.retry.flush_flits;
 
       if (trace)
-        $display("%0d: tr %b q %0d st %0d cr %b iss %b pop %b/%b ready %b | v %b b %b k %0d seq %0d rp %b | rx %b %b %0d | next %0d acked %0d rp %b/%0d timer %0d",
-                 cycle, traffic_on, ingress_q.size(), link_state, credit, issue, popped, popped_beat, flit_ready, txbeat.valid,
-                 txbeat.beat, txbeat.data[1:0], txbeat.data[B0_SEQ_LSB+:8], txbeat.replay, rx_valid,
-                 rx_nak, rx_seq, next_seq, acked, replay_on, replay_ptr, timer);
+        $display(
+            "%0d: tr %b q %0d st %0d cr %b iss %b pop %b/%b ready %b | v %b b %b k %0d seq %0d rp %b | rx %b %b %0d | next %0d acked %0d rp %b/%0d timer %0d flush %0d/%0d",
+            cycle,
+            traffic_on,
+            ingress_q.size(),
+            link_state,
+            credit,
+            issue,
+            popped,
+            popped_beat,
+            flit_ready,
+            txbeat.valid,
+            txbeat.beat,
+            txbeat.data[1:0],
+            txbeat.data[B0_SEQ_LSB+:8],
+            txbeat.replay,
+            rx_valid,
+            rx_nak,
+            rx_seq,
+            next_seq,
+            acked,
+            replay_on,
+            replay_ptr,
+            timer,
+            seen.flush_flits,
+            expected.flush_flits
+        );
 
       // beats leaving the unit
       if (link_state == LINK_RESET) begin
@@ -774,8 +842,8 @@ module ptm_retry_tb;
         if (new_beat1_due) begin
           if (popped_beat !== 1'b1) fail("beat 0 popped where beat 1 was due");
           else begin
-            store[wrap(next_seq - 1)].beat1 = head_data;
-            sent_new.push_back(store[wrap(next_seq - 1)]);
+            store[wrap(next_seq-1)].beat1 = head_data;
+            sent_new.push_back(store[wrap(next_seq-1)]);
           end
           new_beat1_due = 1'b0;
         end else begin
@@ -807,8 +875,13 @@ module ptm_retry_tb;
         if (!log_due || cycle != log_due_at + 1)
           fail("ack_bad or nak_retired event without its ack one cycle before");
         else if (events.retry.log_seq != SEQ_W'(log_seq_due) || events.retry.log_ref != SEQ_W'(log_ref_due))
-          fail($sformatf("log_seq %0d log_ref %0d, model %0d %0d", events.retry.log_seq,
-                         events.retry.log_ref, log_seq_due, log_ref_due));
+          fail($sformatf(
+               "log_seq %0d log_ref %0d, model %0d %0d",
+               events.retry.log_seq,
+               events.retry.log_ref,
+               log_seq_due,
+               log_ref_due
+               ));
         log_due = 1'b0;
       end else if (log_due && cycle > log_due_at + 1) begin
         fail("ack_bad or nak_retired event missing");
@@ -823,8 +896,7 @@ module ptm_retry_tb;
       step_timers(issue, popped);
       if (link_state == LINK_RESET && last_state != LINK_RESET) begin
         foreach (starts[i]) if (starts[i].kind == START_OPEN) unresolved++;
-        flush_pending = unacked();
-        expected.flush_flits += flush_pending;
+        expected.flush_flits += unacked();
       end
       if (link_state == LINK_RESET) begin
         flush_model();
@@ -837,7 +909,7 @@ module ptm_retry_tb;
       link_step();
       if (link_state != LINK_ACTIVE) begin
         nak_run_count = 0;
-        run_stopped = 1'b0;
+        run_stopped   = 1'b0;
       end
 
       drive_next();
@@ -865,7 +937,8 @@ module ptm_retry_tb;
       if (!replay_on && timer + PERIOD_SLACK >= replay_timeout) expiry_window = 1'b1;
       if (timer > replay_timeout + PERIOD_SLACK && credit && active_now && !issue) timer_overdue++;
       if (timer_overdue > START_SLACK) begin
-        fail($sformatf("replay timer at %0d, REPLAY_TIMEOUT %0d, no replay", timer, replay_timeout));
+        fail($sformatf("replay timer at %0d, REPLAY_TIMEOUT %0d, no replay", timer, replay_timeout
+             ));
         timer = 0;
         timer_overdue = 0;
       end
@@ -878,7 +951,8 @@ module ptm_retry_tb;
       if (!replay_on && flit_ready && unacked() < DEPTH) idle_new++;
       else idle_new = 0;
       if (!replay_on && !flit_ready && (nak_req || avail || nop_owed
-          || ack_owed && owed_for > ack_delay + PERIOD_SLACK)) idle_due++;
+          || ack_owed && owed_for > ack_delay + PERIOD_SLACK))
+        idle_due++;
       else idle_due = 0;
     end else begin
       idle_replay = 0;
@@ -940,52 +1014,61 @@ module ptm_retry_tb;
       head_dlp_fixed <= head.dlp_fixed;
       flit_ready <= !head.beat && (ingress_q.size() >= 2 || arrive_next && next_beat_index);
     end else begin
-      head_beat <= 1'b0;
-      head_data <= 'x;
+      head_beat  <= 1'b0;
+      head_data  <= 'x;
       flit_ready <= 1'b0;
     end
 
     // output buffer credit
-    credit <= reserved + (txbeat.issue ? 0 : 0) < OUT_FLITS
-              && $urandom_range(999) >= credit_block_permille && link_state != LINK_RESET;
+    credit <= reserved < OUT_FLITS && $urandom_range(
+        999
+    ) >= credit_block_permille && link_state != LINK_RESET;
 
     // acks from the far side, or injected ones
+    // acks already in the receive pipeline may still arrive during Retrain
     rx_valid <= 1'b0;
-    if (link_state == LINK_ACTIVE) begin
+    if (link_state != LINK_RESET) begin
       if (inject_q.size() != 0) begin
         wire_ack_t message;
         message = inject_q.pop_front();
         rx_valid <= 1'b1;
-        rx_nak <= message.nak;
-        rx_seq <= SEQ_W'(message.seq);
+        rx_nak   <= message.nak;
+        rx_seq   <= SEQ_W'(message.seq);
       end else if (rx_valid) begin
         // the receive side passes at most one ack per flit, so never two in a row
       end else if (return_line.size() != 0 && return_line[0].due <= cycle) begin
         wire_ack_t message;
         message = return_line.pop_front();
         rx_valid <= 1'b1;
-        rx_nak <= message.nak;
-        rx_seq <= SEQ_W'(message.seq);
+        rx_nak   <= message.nak;
+        rx_seq   <= SEQ_W'(message.seq);
       end else if ($urandom_range(999) < garbage_permille) begin
         // only acks the unit must ignore, or Naks for retired flits: an ack inside the window
         // would retire flits the far side never got
         int r;
-        r = $urandom_range(1) ? $urandom_range(SEQ_MOD - DEPTH - 1, unacked() + 3)
-                              : $urandom_range(SEQ_MOD - 1, SEQ_MOD - DEPTH);
+        r = $urandom_range(1) ? $urandom_range(SEQ_MOD - DEPTH - 1, unacked() + 3) :
+            $urandom_range(SEQ_MOD - 1, SEQ_MOD - DEPTH);
         rx_valid <= 1'b1;
-        rx_nak <= $urandom_range(1);
-        rx_seq <= SEQ_W'(acked + r);
+        rx_nak   <= $urandom_range(1);
+        rx_seq   <= SEQ_W'(acked + r);
       end
     end
 
     // receive-side state the flits carry
     if (ack.ack_sent && ack_owed) ack_owed <= 1'b0;
-    if ($urandom_range(999) < owed_permille && link_state == LINK_ACTIVE) ack_owed <= 1'b1;
+    if (($urandom_range(999) < owed_permille || owed_now) && link_state == LINK_ACTIVE)
+      ack_owed <= 1'b1;
+    owed_now = 1'b0;
     if (ack.nak_sent) nak_req <= 1'b0;
-    else if (!nak_req && $urandom_range(999) < nak_req_permille && link_state == LINK_ACTIVE)
+    else if (!nak_req && ($urandom_range(
+            999
+        ) < nak_req_permille || nak_now) && link_state == LINK_ACTIVE)
       nak_req <= 1'b1;
+    nak_now = 1'b0;
     if ($urandom_range(999) < ack_seq_permille) ack_seq <= ack_seq + SEQ_W'($urandom_range(3, 1));
-    if ($urandom_range(999) < avail_permille) avail <= !avail;
+    if (avail_hold) avail <= 1'b1;
+    else if ($urandom_range(999) < avail_permille) avail <= !avail;
+    else if (avail_permille == 0) avail <= 1'b0;
     if (link_state == LINK_RESET) begin
       ack_owed <= 1'b0;
       nak_req <= 1'b0;
@@ -1023,7 +1106,8 @@ module ptm_retry_tb;
       spent++;
     end
     if (spent >= limit)
-      fail($sformatf("no quiet after %0d cycles: %0d unacked, replay %b", limit, unacked(), replay_on));
+      fail($sformatf(
+           "no quiet after %0d cycles: %0d unacked, replay %b", limit, unacked(), replay_on));
   endtask
 
   // traffic until count flits are unacked, then let the ingress drain
@@ -1171,14 +1255,16 @@ module ptm_retry_tb;
       wait_quiet_replay();
     end
     wait_cycles(5);
-    if (seen.retrain_req != 1) fail($sformatf("%0d retrain requests after the Nak run", seen.retrain_req));
+    if (seen.retrain_req != 1)
+      fail($sformatf("%0d retrain requests after the Nak run", seen.retrain_req));
 
     // no second request until the link has left Active
     for (int n = 0; n < 6; n++) begin
       inject(1'b1, acked);
       wait_quiet_replay();
     end
-    if (seen.retrain_req != 1) fail($sformatf("%0d retrain requests before Retrain", seen.retrain_req));
+    if (seen.retrain_req != 1)
+      fail($sformatf("%0d retrain requests before Retrain", seen.retrain_req));
     link_state <= LINK_RETRAIN;
     wait_cycles(20);
     link_state <= LINK_ACTIVE;
@@ -1195,7 +1281,8 @@ module ptm_retry_tb;
       inject(1'b1, acked);
       wait_quiet_replay();
     end
-    if (seen.retrain_req != 2) fail($sformatf("%0d retrain requests, expected 2", seen.retrain_req));
+    if (seen.retrain_req != 2)
+      fail($sformatf("%0d retrain requests, expected 2", seen.retrain_req));
 
     // replay timeouts count toward the run too
     replay_timeout = 16'd50;
@@ -1223,6 +1310,22 @@ module ptm_retry_tb;
     end
     traffic_on = 1'b0;
     corrupt_permille = 0;
+    wait_quiet();
+
+    // unit reset in mid-traffic, with traffic again from the first Active cycle after it;
+    // the event counts start again with the reset
+    wait_cycles(10);
+    compare_counts();
+    traffic_on = 1'b1;
+    wait_cycles($urandom_range(200, 50));
+    rst_n <= 1'b0;
+    link_state <= LINK_RESET;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    wait_cycles(2);
+    link_state <= LINK_ACTIVE;
+    wait_cycles(400);
+    traffic_on = 1'b0;
     wait_quiet();
   endtask
 
@@ -1291,23 +1394,23 @@ module ptm_retry_tb;
 
       // ack owed for ACK_DELAY cycles
       nops_before = expected.flit_nop;
-      ack_owed <= 1'b1;
+      owed_now = 1'b1;
       wait_cycles(ack_delay + PERIOD_SLACK + START_SLACK + 2);
       if (expected.flit_nop != nops_before + 1) fail("no NOP flit for an owed ack");
       wait_cycles(40);
 
       // Nak requested
       nops_before = expected.flit_nop;
-      nak_req <= 1'b1;
+      nak_now = 1'b1;
       wait_cycles(START_SLACK + 2);
       if (expected.flit_nop != nops_before + 1) fail("no NOP flit for a Nak request");
       wait_cycles(10);
 
       // DLLP waiting
       nops_before = expected.flit_nop;
-      avail <= 1'b1;
+      avail_hold  = 1'b1;
       wait_cycles(START_SLACK + 2);
-      avail <= 1'b0;
+      avail_hold = 1'b0;
       if (expected.flit_nop == nops_before) fail("no NOP flit for a waiting DLLP");
       wait_cycles(10);
 
@@ -1331,7 +1434,8 @@ module ptm_retry_tb;
     wait_sent(40);
     wait_cycles(10);
     inject(1'b1, acked);
-    for (int step = 1; step <= 30; step++) inject_q.push_back('{due: 0, nak: 1'b0, seq: wrap(acked + step)});
+    for (int step = 1; step <= 30; step++)
+      inject_q.push_back('{due: 0, nak: 1'b0, seq: wrap(acked + step)});
     wait_cycles(40);
     inject(1'b0, next_seq - 1);
     wait_cycles(20);
@@ -1354,7 +1458,8 @@ module ptm_retry_tb;
     if (seen.replay_start != expected.replay_start)
       fail($sformatf("replay_start %0d, model %0d", seen.replay_start, expected.replay_start));
     if (seen.replay_timeout != expected.replay_timeout)
-      fail($sformatf("replay_timeout %0d, model %0d", seen.replay_timeout, expected.replay_timeout));
+      fail($sformatf("replay_timeout %0d, model %0d", seen.replay_timeout, expected.replay_timeout
+           ));
     if (seen.nak_rx != expected.nak_rx)
       fail($sformatf("nak_rx %0d, model %0d", seen.nak_rx, expected.nak_rx));
     if (seen.nak_noop != expected.nak_noop)
@@ -1375,25 +1480,11 @@ module ptm_retry_tb;
     // several list lines may run one case with different settings
     if (!$value$plusargs("CASE=%s", case_name)) case_name = test_name;
     if (!$value$plusargs("VARIANT=%d", variant)) variant = 0;
-    trace = $test$plusargs("TRACE");
+    mode_lo = $test$plusargs("MODE_LO");
+    trace   = $test$plusargs("TRACE");
     process::self().srandom(seed * 1000 + variant);
 
     link_state = LINK_RESET;
-    mode_lo = 1'b0;
-    head_valid = 1'b0;
-    head_beat = 1'b0;
-    head_data = '0;
-    flit_ready = 1'b0;
-    head_marker = 1'b0;
-    head_dlp_fixed = 1'b0;
-    credit = 1'b0;
-    rx_valid = 1'b0;
-    rx_nak = 1'b0;
-    rx_seq = '0;
-    ack_seq = '1;
-    ack_owed = 1'b0;
-    nak_req = 1'b0;
-    avail = 1'b0;
     serial = 0;
     replay_epoch = 0;
     set_defaults();
