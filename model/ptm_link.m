@@ -9,7 +9,7 @@ const
   NAK_RUN: 2;
   NAK_RETRY_RUN: 2;
   SILENT_LOSS: 1;
-  FAULTS: 2;
+  FAULTS: 3;
 
 type
   side_t: 0..1;
@@ -459,7 +459,9 @@ invariant "at most DEPTH flits unacked"
     & adapter[1-side].delivered >= adapter[side].acked
   end;
 
-liveness "every flit delivered and acked"
-  forall side: side_t do
-    adapter[side].delivered = FLITS & adapter[side].acked = FLITS
-  end;
+liveness "every flit delivered and acked, no Nak pending"
+  link = ACTIVE
+  & forall side: side_t do
+      adapter[side].delivered = FLITS & adapter[side].acked = FLITS
+      & !adapter[side].nak_pending
+    end;

@@ -103,7 +103,7 @@ module ptm_retry_formal
     ctrl_bus.cfg.nak_run = nak_run;
     ctrl_bus.cls = '0;
     txbeat.credit = credit_in;
-    ack.rx_valid = rx_valid_in && state == LINK_ACTIVE;
+    ack.rx_valid = rx_valid_in;
     ack.rx_nak = rx_nak_in;
     ack.rx_seq = rx_seq_in;
     ack.ack_seq = ack_seq_in;
@@ -197,9 +197,9 @@ module ptm_retry_formal
   logic retires;
   logic nak_replays;
   seq_t nak_from;
-  assign unacked = next_seq - seq_t'(1) - acked;
+  assign unacked  = next_seq - seq_t'(1) - acked;
   assign distance = ack.rx_seq - acked;
-  assign retires = ack.rx_valid && distance <= unacked && distance != 0;
+  assign retires  = ack.rx_valid && distance <= unacked && distance != 0;
   always_comb begin
     nak_replays = 1'b0;
     nak_from = ack.rx_seq + seq_t'(1);
@@ -269,7 +269,7 @@ module ptm_retry_formal
           track0 <= payload0(ingress.data);
           track_written <= 1'b0;
         end
-        next_seq <= next_seq + seq_t'(1);
+        next_seq  <= next_seq + seq_t'(1);
         beat1_due <= 1'b1;
       end
       if (ingress.pop && ingress.head_beat && beat1_due) begin
@@ -289,7 +289,7 @@ module ptm_retry_formal
       if (retires) acked <= ack.rx_seq;
       if (nak_replays) begin
         nak_wait <= 1'b1;
-        nak_seq <= nak_from;
+        nak_seq  <= nak_from;
       end else if (txbeat.issue) begin
         nak_wait <= 1'b0;
       end
@@ -300,11 +300,11 @@ module ptm_retry_formal
         prev_seq <= out_seq;
         if (!txbeat.replay) new_out <= new_out + seq_t'(1);
       end
-      head_was <= out_head && out_payload && txbeat.replay;
+      head_was   <= out_head && out_payload && txbeat.replay;
       head_track <= out_seq == track && track_written;
 
-      issued_1 <= txbeat.issue;
-      issued_2 <= issued_1;
+      issued_1   <= txbeat.issue;
+      issued_2   <= issued_1;
 
       // a pending replay with credit and no ack or Nak arriving must start
       if (nak_wait && tag_write == tag_read && acked + seq_t'(1) != next_seq && txbeat.credit
@@ -320,13 +320,17 @@ module ptm_retry_formal
 
   always_ff @(posedge clk) begin
     if (active) begin
+      // never more than DEPTH flits unacked
+      assert (unacked <= seq_t'(DEPTH));
+
       // new flits leave in sequence order
       if (out_head && out_payload && !txbeat.replay) assert (out_seq == new_out);
 
       // a replayed flit follows the previous one or restarts where its start allowed
       if (out_head && out_payload && txbeat.replay)
-        assert ((prev_valid && prev_replay && out_seq == prev_seq + seq_t'(1))
-                || from_range(out_seq, tag_low[tag_read], acked));
+        assert ((prev_valid && prev_replay && out_seq == prev_seq + seq_t'(1)) || from_range(
+            out_seq, tag_low[tag_read], acked
+        ));
 
       // the first flit after a replaying Nak replays from the Nak's sequence + 1
       if (out_head && tag_first[tag_read])

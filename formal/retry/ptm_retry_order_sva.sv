@@ -7,22 +7,21 @@ module ptm_retry_order_sva
     parameter int BEAT_W = ptm_pkg::BEAT_W,
     parameter int PROGRESS_BOUND = 4
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input ptm_link_e         state,
-    input logic              pop,
-    input logic              head_beat,
-    input logic [BEAT_W-1:0] head_data,
-    input logic              issue,
-    input logic              credit,
-    input logic              valid,
-    input logic              beat,
-    input logic [BEAT_W-1:0] data,
-    input logic              replay,
-    input logic              rx_valid,
-    input logic              rx_nak,
-    input logic [ SEQ_W-1:0] rx_seq,
-    input logic              replay_timeout
+    input logic                   clk,
+    input logic                   rst_n,
+    input ptm_link_e              state,
+    input logic                   pop,
+    input logic                   head_beat,
+    input logic      [BEAT_W-1:0] head_data,
+    input logic                   issue,
+    input logic                   credit,
+    input logic                   valid,
+    input logic                   beat,
+    input logic      [BEAT_W-1:0] data,
+    input logic                   replay,
+    input logic                   rx_valid,
+    input logic                   rx_nak,
+    input logic      [ SEQ_W-1:0] rx_seq
 );
 
   localparam int SEQS = 1 << SEQ_W;
@@ -54,9 +53,9 @@ module ptm_retry_order_sva
   seq_t nak_from;
   logic was_active;
 
-  assign unacked = next_seq - seq_t'(1) - acked;
+  assign unacked  = next_seq - seq_t'(1) - acked;
   assign distance = rx_seq - acked;
-  assign retires = rx_valid && distance <= unacked && distance != 0;
+  assign retires  = rx_valid && distance <= unacked && distance != 0;
   always_comb begin
     nak_replays = 1'b0;
     nak_from = rx_seq + seq_t'(1);
@@ -126,7 +125,7 @@ module ptm_retry_order_sva
       if (retires) acked <= rx_seq;
       if (nak_replays) begin
         nak_wait <= 1'b1;
-        nak_seq <= nak_from;
+        nak_seq  <= nak_from;
       end else if (issue) begin
         nak_wait <= 1'b0;
       end
@@ -146,9 +145,15 @@ module ptm_retry_order_sva
     return seq_t'(seq - low) <= seq_t'(last + seq_t'(1) - low);
   endfunction
 
+  // verilog_format: off
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n || state == LINK_RESET);
+
+  // Never more than DEPTH flits unacked.
+  window_bound :
+  assert property (unacked <= seq_t'(DEPTH))
+  else $error("window_bound failed, %0d unacked", unacked);
 
   // New flits leave in sequence order.
   new_in_order :
@@ -188,5 +193,6 @@ module ptm_retry_order_sva
                          && !rx_valid)
                         [* PROGRESS_BOUND]))
   else $error("replay_progress failed");
+  // verilog_format: on
 
 endmodule

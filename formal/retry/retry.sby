@@ -4,7 +4,6 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 24
 cover: mode cover
 cover: depth 40
 
