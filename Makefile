@@ -44,7 +44,7 @@ model:
 	model/run.sh
 
 formal:
-	sby -f -d $(BUILD)/formal/retry formal/retry/retry.sby
+	sby -f --prefix $(BUILD)/formal/retry formal/retry/retry.sby
 
 synth:
 	$(SYNTH_RUN) $(BUILD)/synth
