@@ -86,7 +86,7 @@ neither has a path from an input port.
    * - ``fdi_pl_trdy``
      - out
      - 1
-     - Registered, forced low while ``rst_n`` is low. A beat transfers in
+     - From flops, forced low while ``rst_n`` is low. A beat transfers in
        every cycle with ``fdi_lp_valid`` and ``fdi_pl_trdy`` both high.
        It does not depend on ``fdi_lp_valid`` in the same cycle.
    * - ``fdi_lp_dllp_valid``
@@ -467,6 +467,9 @@ them:
   or LinkError.
 * Retrain, requested by either end, lasts some cycles and returns to Active
   if both ends still request it.
+* A flit's two beats arrive in one period of Active or Retrain. A beat 1
+  that arrives after a Retrain whose beat 0 came before it would misframe
+  the receiver until the Nak retries of the receive side request a Retrain.
 
 
 Link states
