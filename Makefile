@@ -16,7 +16,7 @@ REF_LIB := $(BUILD)/ptm_ref.so
 REF_SRC := $(wildcard dv/model/*.c)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab model formal synth mutants clean
+.PHONY: all lint test elab coverage model formal synth mutants clean
 
 all: lint test elab
 
@@ -39,6 +39,9 @@ elab:
 	  echo "elab DLLP_W=$$width"; \
 	  $(ELAB_RUN) ptm_adapter $(RTL_F) DLLP_W=$$width; \
 	done
+
+coverage:
+	dv/coverage/run.sh
 
 model:
 	model/run.sh
