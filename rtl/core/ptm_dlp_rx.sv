@@ -47,6 +47,7 @@ module ptm_dlp_rx
   logic                             marker_delivered;
   logic            [    BEAT_W-1:0] beat0_clean;
   logic            [    BEAT_W-1:0] beat1_clean;
+  logic                             deliver_beat;
   logic                             out_valid;
   logic                             out_beat;
   logic            [    BEAT_W-1:0] out_data;
@@ -90,7 +91,7 @@ module ptm_dlp_rx
   assign dlp_zero = (dlp == '0);
   assign std_marker = flag && in.data[DLP_MARKER_BIT] && !ctrl.mode_lo;
 
-  assign marker_delivered = beat1 && in.deliver &&
+  assign marker_delivered = beat1 && deliver_beat &&
       (ctrl.mode_lo ? in.data[LO_MARKER_BIT] : std_marker);
 
   always_ff @(posedge clk) begin
@@ -110,18 +111,22 @@ module ptm_dlp_rx
   end
 
   // flit delivery
+  // A flit decided in the last Active cycle reaches us after the link state has gone to Reset,
+  // so beat 0 starts only outside Reset, and beat 1 goes out only behind its own beat 0.
+  assign deliver_beat = in.valid && in.deliver && (in.beat ? out_valid && !out_beat : !flush);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
       out_beat  <= 1'b0;
     end else begin
-      out_valid <= in.valid && in.deliver;
+      out_valid <= deliver_beat;
       out_beat  <= in.beat;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in.valid && in.deliver) out_data <= in.beat ? beat1_clean : beat0_clean;
+    if (deliver_beat) out_data <= in.beat ? beat1_clean : beat0_clean;
   end
 
   // Beat 0 leaves while beat 1, which says whether the DLP holds a marker, is on the input.
