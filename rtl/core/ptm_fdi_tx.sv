@@ -80,8 +80,12 @@ module ptm_fdi_tx
   assign level_after_push = level + LEVEL_W'(accept);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       room_q <= 1'b0;
+      beat_q <= 1'b0;
+      flag_q <= 1'b0;
+    end else if (flush) begin
+      room_q <= 1'b1;
       beat_q <= 1'b0;
       flag_q <= 1'b0;
     end else begin
