@@ -186,7 +186,8 @@ module ptm_retry #(
       && !nak_replay && !nak_behind;
 
   // Every restart begins at the oldest unacked flit after this cycle's retirement. No new flit
-  // can start in a cycle that starts or moves a replay, so unacked_retired is the count left.
+  // can start in a cycle that returns to Active or moves a running replay, so unacked_retired
+  // is the count left in those two cases.
   assign replay_starts = !flush && ((returning && (unacked_retired != '0)) || nak_replay
       || (nak_behind && (unacked_q != '0)) || timeout_replay);
 
@@ -194,8 +195,7 @@ module ptm_retry #(
   // oldest entry, so a retired entry is never sent again. Both sequences lie in acked+1..next-1
   // here, so the top bit of their difference tells which one is older.
   assign ack_to_replay = ack.rx_seq - replay_seq_q;
-  assign replay_overtaken = replay_q && retire && !ack_to_replay[SEQ_W-1]
-      && !(start_replay && (ack_to_replay == '0));
+  assign replay_overtaken = replay_q && retire && !ack_to_replay[SEQ_W-1];
   assign replay_last = (replay_seq_q == last_q);
   assign replay_restart_seq = (retire ? ack.rx_seq : acked_q) + SEQ_ONE;
   assign replay_jump = replay_starts || replay_overtaken;
