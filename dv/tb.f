@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/ptm_tb_pkg.sv
 dv/tb/ptm_tb_link.sv
 dv/tb/ptm_tb_fdi_driver.sv

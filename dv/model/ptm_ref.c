@@ -10,7 +10,7 @@
 #include "ptm_regs.h"
 
 /* A DLLP whose last beat came this many cycles before a flit started must beat an older value. */
-#define PTM_REF_PICK_SLACK 4
+#define PTM_REF_PICK_SLACK 3
 
 typedef struct {
   uint8_t bytes[PTM_REF_FLIT_BYTES];
@@ -35,6 +35,8 @@ typedef struct {
   int64_t accept_cycle;
   int64_t wire_start;
   int64_t flits;
+  int tx_session;
+  int rx_session;
   int wire;
   int arrived;
   int delivered;
@@ -313,6 +315,7 @@ static int tx_dllp(ptm_ref_t *ref, int slot, uint32_t dllp, int ofc) {
   entry->ofc = ofc;
   entry->replace = found >> 8 & 1;
   entry->accept_cycle = ref->cycle;
+  entry->tx_session = ref->tx_session;
   ref->stats[PTM_REF_STAT_DLLP_OFFERED]++;
   return (int)store->count++;
 }
@@ -491,8 +494,10 @@ int ptm_ref_arrived(void *handle, const ptm_ref_word_t *words) {
   if (dlp == 0 || (flag && dlp >> 31)) return 1;
   int64_t j = find_entry(ref, dlp, flag, &slot);
   if (j >= 0) {
-    if (!ref->slots[slot].entries[j].arrived) ref->stats[PTM_REF_STAT_DLLP_ARRIVED]++;
-    ref->slots[slot].entries[j].arrived = 1;
+    ptm_ref_entry_t *entry = &ref->slots[slot].entries[j];
+    if (!entry->arrived) ref->stats[PTM_REF_STAT_DLLP_ARRIVED]++;
+    entry->arrived = 1;
+    entry->rx_session = ref->rx_session;
   }
   return 1;
 }
@@ -580,6 +585,19 @@ int ptm_ref_final(void *handle, int strict_dllp) {
   if (rx->delivered != tx->count)
     return fail(ref, "%lld of %lld flits of the last link session were delivered",
                 (long long)rx->delivered, (long long)tx->count);
+
+  /* Whatever else was dropped, the newest value of a replacing slot must come out at both ends,
+     unless a link reset flushed it. */
+  for (int s = 0; s < PTM_REF_SLOTS; s++) {
+    ptm_ref_slot_t *store = &ref->slots[s];
+    if (store->count == 0) continue;
+    ptm_ref_entry_t *newest = &store->entries[store->count - 1];
+    if (!newest->replace || newest->tx_session != ref->tx_session) continue;
+    if (!newest->wire)
+      return fail(ref, "slot %d never sent its newest DLLP %08x", s, newest->value);
+    if (newest->arrived && newest->rx_session == ref->rx_session && !newest->delivered)
+      return fail(ref, "hold %d never delivered its newest DLLP %08x", s, newest->value);
+  }
   if (!strict_dllp) return 0;
 
   for (int s = 0; s < PTM_REF_SLOTS; s++) {

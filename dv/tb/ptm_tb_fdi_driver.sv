@@ -116,7 +116,7 @@ module ptm_tb_fdi_driver
       if (!hold) begin
         lp_valid <= 1'b0;
         if (beat_one) begin
-          if (!rng.percent(beat_gap_pct[SIDE])) begin
+          if (!rng.percent(beat_gap_pct[SIDE]) && !beat1_hold[SIDE]) begin
             lp_valid <= 1'b1;
             lp_data  <= flit[2*BEAT_W-1:BEAT_W];
           end
@@ -140,8 +140,10 @@ module ptm_tb_fdi_driver
     int kind = rng.below(3);
     logic [7:0] code;
     dllp_is_ofc = 1'b0;
-    if (choice < other_dllp_pct[SIDE]) code = OTHER_CODE + 8'(rng.below(4));
-    else begin
+    if (choice < other_dllp_pct[SIDE]) begin
+      code = OTHER_CODE + 8'(rng.below(4));
+      if (ofc_other[SIDE]) dllp_is_ofc = rng.percent(ofc_pct[SIDE]);
+    end else begin
       code = FC_CODE[kind] | 8'(vc);
       dllp_is_ofc = rng.percent(ofc_pct[SIDE]);
     end
@@ -198,7 +200,7 @@ module ptm_tb_fdi_driver
 
       lp_dllp_valid <= 1'b0;
       if (dllp_beat > 0) begin
-        if (!rng.percent(dllp_gap_pct[SIDE])) begin
+        if (!rng.percent(dllp_gap_pct[SIDE]) && !dllp_beat1_hold[SIDE]) begin
           lp_dllp_valid <= 1'b1;
           lp_dllp <= dllp_value[dllp_beat*DLLP_W+:DLLP_W];
           lp_dllp_ofc <= dllp_toggle ? !dllp_is_ofc : dllp_is_ofc;

@@ -37,6 +37,12 @@ module ptm_tb_link
   ptm_channel a_to_b;
   ptm_channel b_to_a;
 
+  // +RESET_DELAY=n: the link acts on a Reset request once it has lasted n cycles more
+  int reset_delay;
+  int reset_held;
+
+  initial if (!$value$plusargs("RESET_DELAY=%d", reset_delay)) reset_delay = 0;
+
   initial begin
     a_pl_valid = 1'b0;
     b_pl_valid = 1'b0;
@@ -76,6 +82,8 @@ module ptm_tb_link
     any_reset = !(a_lp_state_req inside {LINK_ACTIVE, LINK_RETRAIN}) ||
         !(b_lp_state_req inside {LINK_ACTIVE, LINK_RETRAIN});
     any_retrain = a_lp_state_req === LINK_RETRAIN || b_lp_state_req === LINK_RETRAIN;
+    reset_held = any_reset ? reset_held + 1 : 0;
+    any_reset = any_reset && reset_held > reset_delay;
 
     case (phy)
       PHY_RESET:

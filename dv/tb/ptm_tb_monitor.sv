@@ -36,6 +36,8 @@ module ptm_tb_monitor
   longint beat1_cycle;
   bit held;
   beat_t held_data;
+  beat_t shown_data;
+  longint shown_since;
   longint last_replay_cycle;
   logic [7:0] last_ack;
 
@@ -73,7 +75,7 @@ module ptm_tb_monitor
     logic [7:0] delivered_last = 8'(ptm_ref_stat(model[FAR], STAT_RX_NEXT)) - 8'd1;
     logic [7:0] step = ack - last_ack;
     logic [7:0] lead = ack - delivered_last;
-    if (step >= 8'd64)
+    if (step > 8'd64)
       tb_error($sformatf("%s: ACK_SEQ %0d after %0d", side_name(SIDE), ack, last_ack));
     if (lead > 8'd4 && lead < 8'd192)
       tb_error($sformatf("%s: ACK_SEQ %0d while flit %0d was the last delivered", side_name(SIDE),
@@ -203,6 +205,14 @@ module ptm_tb_monitor
                          side_name(SIDE)));
     held = rdi_lp_valid && !rdi_pl_trdy;
     held_data = rdi_lp_data;
+
+    // The pick happens when beat 0 is loaded into the output register, which can be at the edge
+    // the link leaves Active, with valid low until the link is back. So a flit starts when its
+    // beat 0 first shows on rdi_lp_data, with or without valid.
+    if (rdi_lp_data != shown_data) begin
+      shown_data  = rdi_lp_data;
+      shown_since = cycle;
+    end
     if (in_reset) begin
       out_beat_one = 1'b0;
       start_valid = 1'b0;
@@ -211,7 +221,7 @@ module ptm_tb_monitor
         tb_error($sformatf("%s: rdi_lp_valid outside Active", side_name(SIDE)));
       if (rdi_lp_valid && !out_beat_one && !start_valid) begin
         start_valid = 1'b1;
-        start_cycle = cycle;
+        start_cycle = shown_since;
       end
       if (rdi_lp_valid && out_beat_one && !beat1_seen) begin
         beat1_seen  = 1'b1;

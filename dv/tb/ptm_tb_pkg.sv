@@ -94,13 +94,15 @@ package ptm_tb_pkg;
     FAULT_ACK_AHEAD,
     FAULT_FLAG_ZERO,
     FAULT_DLP_UNCLASSIFIED,
-    FAULT_DLP_MARKER
+    FAULT_DLP_MARKER,
+    FAULT_SEQ_SKIP
   } fault_e;
 
   // run settings
   int seed = 1;
   int rtt = 100;
   int ber_ppm = 0;
+  bit ber_given;
   int mode_lo = 0;
   bit mode_programmed[2];
   bit mode_active[2];
@@ -125,6 +127,9 @@ package ptm_tb_pkg;
   int dllp_slot_only[2];
   int dllp_bad[2];
   bit ofc_toggle[2];
+  bit ofc_other[2];
+  bit beat1_hold[2];
+  bit dllp_beat1_hold[2];
 
   // per side: physical layer
   int stall_pct[2];
@@ -302,6 +307,7 @@ package ptm_tb_pkg;
       flit_t changed = flit;
       case (fault)
         FAULT_SEQ_AHEAD: changed[8*SEQ_BYTE+:8] = flit[8*SEQ_BYTE+:8] + 8'd100;
+        FAULT_SEQ_SKIP: changed[8*SEQ_BYTE+:8] = flit[8*SEQ_BYTE+:8] + 8'd1;
         FAULT_KIND_RSVD: changed[1:0] = KIND_RSVD2;
         FAULT_NAK_RETIRED: begin
           changed[HDR_NAK_BIT] = 1'b1;

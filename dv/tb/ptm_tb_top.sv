@@ -129,6 +129,8 @@ module ptm_tb_top
            rdi_lp_valid[side] !== 1'b0 || fdi_pl_nio_req[side] !== 1'b0 || irq[side] !== 1'b0 ||
            fdi_pl_state_sts[side] !== LINK_RESET || rdi_lp_state_req[side] !== LINK_RESET))
         tb_error($sformatf("%s: outputs not quiet in reset", side_name(side)));
+      if (rst_n[side] && fdi_pl_trdy[side] === 1'b1 && fdi_pl_state_sts[side] != LINK_ACTIVE)
+        tb_error($sformatf("%s: fdi_pl_trdy high outside Active", side_name(side)));
       reset_sampled = !rst_n[side];
     end
   end
@@ -519,6 +521,12 @@ module ptm_tb_top
     bring_up();
     ofc_pct = '{25, 25};
     send(4000, 4000);
+
+    // shift the DLLPs by one cycle against the flits halfway through, to cover both phases
+    repeat (4000) @(posedge clk);
+    dllp_interval = '{3, 3};
+    repeat (3) @(posedge clk);
+    dllp_interval = '{2, 2};
     wait_drained();
     final_checks(1'b1);
     print_measurements();
@@ -630,7 +638,7 @@ module ptm_tb_top
     bring_up();
     flit_gap_pct = '{10, 10};
     marker_pct = '{5, 5};
-    if (ber_ppm == 0) ber_ppm = 2000;
+    if (!ber_given) ber_ppm = 2000;
     send(3000, 3000);
     wait_drained();
     final_checks(1'b0);
@@ -791,7 +799,7 @@ module ptm_tb_top
   endtask
 
   task automatic test_fc_replace_replay();
-    if (ber_ppm == 0) ber_ppm = 5000;
+    if (!ber_given) ber_ppm = 5000;
     bring_up();
     dllp_slot_only = '{1, 1};
     ofc_pct = '{50, 50};
@@ -1048,7 +1056,7 @@ module ptm_tb_top
     ptm_rng rng = new(longint'(seed) * 97 + 3);
     int base_ber;
     bit lo = rng.below(2);
-    if (ber_ppm == 0) ber_ppm = 2000;
+    if (!ber_given) ber_ppm = 2000;
     base_ber = ber_ppm;
     bring_up(lo);
     for (int side = 0; side < 2; side++) begin
@@ -1094,7 +1102,7 @@ module ptm_tb_top
         5: stall_pct[side] = rng.below(70);
         6: begin
           stall_hold = '{1'b1, 1'b1};
-          repeat (100 + rng.below(200)) @(posedge clk);
+          repeat (100 + rng.below(900)) @(posedge clk);
           stall_hold = '{1'b0, 1'b0};
         end
         default: begin
@@ -1210,7 +1218,7 @@ module ptm_tb_top
     beat_gap_pct = '{10, 10};
     marker_pct = '{20, 20};
     stall_pct = '{10, 10};
-    if (ber_ppm == 0) ber_ppm = 2000;
+    if (!ber_given) ber_ppm = 2000;
     send(1500, 1500);
     wait_drained();
     final_checks(1'b0);
@@ -1325,6 +1333,8 @@ module ptm_tb_top
     #0.5 start_state = rdi_lp_data[SIDE_A];
   end
 
+  `include "ptm_tb_cases.svh"
+
   // Starts the run, picks the test and reports.
   initial begin
     string test;
@@ -1335,7 +1345,8 @@ module ptm_tb_top
     if (!$value$plusargs("TEST=%s", test)) test = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("RTT=%d", rtt)) rtt = 100;
-    if ($value$plusargs("BER=%f", ber)) ber_ppm = int'(ber * 1.0e6);
+    ber_given = $value$plusargs("BER=%f", ber);
+    if (ber_given) ber_ppm = int'(ber * 1.0e6);
     if ($value$plusargs("DLLP_W=%d", width) && width != DLLP_W)
       $fatal(1, "+DLLP_W=%0d asks for a build with DLLP_W %0d, this one has %0d", width, width,
              DLLP_W);
@@ -1402,6 +1413,22 @@ module ptm_tb_top
       "bad_marker_flag": test_bad_marker_flag(1'b0);
       "bad_wrong_mode": test_bad_marker_flag(1'b1);
       "regs": test_regs();
+      "beat_stall": test_beat_stall();
+      "beat_stall_window": test_beat_stall_window();
+      "short_reset": test_short_reset(SIDE_A);
+      "short_reset_b": test_short_reset(SIDE_B);
+      "nop_only_retrain": test_nop_only_retrain();
+      "fc_backpressure", "fc_backpressure_w32": test_fc_backpressure();
+      "rows_32": test_rows_32();
+      "reset_mid_dllp": test_reset_mid_dllp();
+      "reg_reset": test_reg_reset();
+      "counter_clear": test_counter_clear();
+      "irq_classes": test_irq_classes();
+      "dcls_live": test_dcls_live();
+      "dcls_meet": test_dcls_meet();
+      "seq_gap": test_seq_gap();
+      "beat_stall_events": test_beat_stall_events();
+      "reset_delivery": test_reset_delivery();
       default: $fatal(1, "unknown test %s", test);
     endcase
     finish(test);

@@ -1,0 +1,209 @@
+#!/usr/bin/env bash
+# Run each mutant of mutants.tsv against its test, on a copy of rtl/
+set -uo pipefail
+
+: "${SIM_RUN:?SIM_RUN is not set; run through make}"
+: "${REF_LIB:?REF_LIB is not set; run through make}"
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$(realpath -m "${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}")
+build=$(realpath -m "${BUILD:-build}")/mutants
+limit=${MUTANT_TIMEOUT:-900}
+jobs=${JOBS:-2}
+seed=${SEED:-1}
+ref_lib=$(realpath "$REF_LIB")
+sim_run=$SIM_RUN
+[ -e "$root/$SIM_RUN" ] && sim_run=$root/$SIM_RUN
+
+for tool in python3 slang timeout; do
+  command -v "$tool" >/dev/null || { echo "mutants: $tool not found"; echo "0 passed, 1 failed"; exit 1; }
+done
+[ -f "$table" ] || { echo "mutants: no table"; echo "0 passed, 1 failed"; exit 1; }
+mkdir -p "$build"
+
+# rows to run: all, or those named in MUTANTS (ids) or MUTANT_UNITS (units).
+# MUTANT_DRY=1 only applies and elaborates each row.
+select_rows() {
+  grep -v -e '^#' -e '^id	' -e '^\s*$' "$table" | while IFS=$'\t' read -r id file line old new unit class operator test status; do
+    if [ -n "${MUTANTS:-}" ] && ! [[ " $MUTANTS " == *" $id "* ]]; then continue; fi
+    if [ -n "${MUTANT_UNITS:-}" ] && ! [[ " $MUTANT_UNITS " == *" $unit "* ]]; then continue; fi
+    echo "$id"
+  done
+}
+
+field() {
+  awk -F '\t' -v id="$1" -v column="$2" '$1 == id {print $column}' "$table"
+}
+
+# the list line of a test gives its plusargs
+test_line() {
+  local bench=$1 name=$2
+  if [ "$bench" = top ]; then
+    grep -v -e '^\s*#' dv/tests.list | awk -v t="$name" '$1 == t {print; exit}'
+  else
+    grep -v -e '^\s*#' dv/unit/tests.list | awk -v b="$bench" -v t="$name" '$1 == b && $2 == t {$1 = ""; print; exit}'
+  fi
+}
+
+# one simulation of bench/name in the current folder; prints the status
+simulate() {
+  local bench=$1 name=$2 log=$3
+  local words files top params=() plusargs=()
+  words=$(test_line "$bench" "$name")
+  [ -n "$words" ] || { echo "no such test"; return; }
+  # shellcheck disable=SC2086
+  set -- $words
+  shift
+  if [ "$bench" = top ]; then
+    files=(-f dv/tb.f)
+    top=ptm_tb_top
+  else
+    files=(-f "dv/unit/$bench/tb.f")
+    top=ptm_${bench}_tb
+  fi
+  for word in "$@"; do
+    case "$word" in
+      +DLLP_W=*) params+=(--param "DLLP_W=${word#+DLLP_W=}") ;;
+      +RANDOM_INIT) params+=(--random-init ptm_adapter) ;;
+    esac
+    plusargs+=("$word")
+  done
+
+  timeout "$limit" "$sim_run" -f rtl/ptm_adapter.f -f rtl/ptm_checkers.f "${files[@]}" \
+    --lib "$ref_lib" --top "$top" --seed "$seed" "${params[@]}" \
+    "+TEST=$name" "+SEED=$seed" "${plusargs[@]}" >"$log" 2>&1
+  local rc=$?
+
+  # A failed check, the testbench's verdict and its cycle watchdog all count
+  # as a failure. Build errors are caught by the elaboration before the run.
+  if [ $rc -eq 124 ]; then
+    echo "timeout"
+  elif [ $rc -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
+    echo "passed"
+  else
+    echo "failed"
+  fi
+}
+
+# replace one line, found by its number or, if it moved, by its text
+apply_script='import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+
+def strip(text):
+    return text.split("//", 1)[0].strip()
+
+index = number - 1
+if not (0 <= index < len(lines) and strip(lines[index]) == old):
+    matches = [n for n, text in enumerate(lines) if strip(text) == old]
+    if len(matches) != 1:
+        print(f"line gone: {len(matches)} matches")
+        sys.exit(1)
+    index = matches[0]
+text = lines[index]
+indent = text[:len(text) - len(text.lstrip())]
+comment = text[len(text.split("//", 1)[0]):] if "//" in text else ""
+lines[index] = indent + new + (" " + comment.strip() if comment else "")
+open(path, "w").write("\n".join(lines))
+print(f"applied at line {index + 1}")
+'
+
+# apply one row to a copy of rtl/ and run its test
+run_mutant() {
+  local id=$1
+  local file line old new test bench name dir status
+  file=$(field "$id" 2)
+  line=$(field "$id" 3)
+  old=$(field "$id" 4)
+  new=$(field "$id" 5)
+  test=$(field "$id" 9)
+  bench=${test%% *}
+  name=${test#* }
+  dir=$build/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$dir/rtl"
+  for link in dv formal sw tools; do
+    ln -s "$root/$link" "$dir/$link"
+  done
+
+  # the line may have moved; its text must still be there exactly once
+  if ! python3 -c "$apply_script" "$dir/$file" "$line" "$old" "$new" >"$dir/apply.log" 2>&1; then
+    status="line gone"
+  elif ! (cd "$dir" && slang --quiet --top ptm_adapter -f rtl/ptm_adapter.f -f rtl/ptm_checkers.f) \
+      >"$dir/build.log" 2>&1; then
+    status="no build"
+  elif [ "${MUTANT_DRY:-0}" = 1 ]; then
+    status=$( [ -n "$(cd "$root" && test_line "$bench" "$name")" ] && echo "builds" || echo "no such test")
+  else
+    status=$(cd "$dir" && simulate "$bench" "$name" "$dir/test.log")
+    case $status in
+      failed) status=killed ;;
+      passed) status=survived ;;
+    esac
+  fi
+  printf '%s\t%s\n' "$id" "$status" >"$dir/status"
+}
+
+# the unchanged design must pass every test that is used
+baseline() {
+  local test=$1 key status
+  key=${test// /_}
+  status=$(cd "$root" && simulate "${test%% *}" "${test#* }" "$build/baseline/$key.log")
+  printf '%s\t%s\n' "$test" "$status" >"$build/baseline/$key.status"
+}
+
+export -f select_rows field test_line simulate run_mutant baseline
+export root table build limit seed ref_lib sim_run apply_script
+
+ids=$(cd "$root" && select_rows)
+[ -n "$ids" ] || { echo "mutants: no row selected"; echo "0 passed, 1 failed"; exit 1; }
+
+mkdir -p "$build/baseline"
+rm -f "$build"/baseline/*.status
+if [ "${MUTANT_DRY:-0}" != 1 ]; then
+  for id in $ids; do field "$id" 9; done | sort -u | (cd "$root" && xargs -P "$jobs" -I{} bash -c 'baseline "$1"' _ {})
+fi
+echo "$ids" | (cd "$root" && xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {})
+
+# summary: passed means the mutant was killed
+passed=0
+failed=0
+: >"$build/results.tsv"
+for id in $ids; do
+  test=$(field "$id" 9)
+  base=$(cut -f 2 "$build/baseline/${test// /_}.status" 2>/dev/null)
+  status=$(cut -f 2 "$build/$id/status" 2>/dev/null)
+  status=${status:-no result}
+  if [ "${MUTANT_DRY:-0}" != 1 ] && [ "$base" != passed ]; then
+    status="test fails unchanged"
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$id" "$(field "$id" 6)" "$test" "$status" | tee -a "$build/results.tsv"
+  if [ "$status" = killed ] || [ "$status" = builds ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+
+if [ "${MUTANT_UPDATE:-0}" = 1 ] && [ "${MUTANT_DRY:-0}" != 1 ]; then
+  python3 - "$table" "$build/results.tsv" <<'EOF'
+import sys
+table, results = sys.argv[1], sys.argv[2]
+status = dict(line.rstrip("\n").split("\t")[0::3] for line in open(results) if line.strip())
+out = []
+for line in open(table).read().split("\n"):
+    cells = line.split("\t")
+    if len(cells) == 10 and cells[0] in status:
+        cells[9] = status[cells[0]]
+    out.append("\t".join(cells))
+open(table, "w").write("\n".join(out))
+EOF
+fi
+
+if [ "${MUTANT_DRY:-0}" = 1 ]; then
+  echo "mutants: $passed of $((passed + failed)) apply and elaborate"
+else
+  echo "mutants: $passed killed of $((passed + failed)); rows with \"no build\" or \"line gone\" leave the table"
+fi
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
