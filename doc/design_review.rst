@@ -7,9 +7,8 @@ reported the faults they could show. A second review of the plan, once it had
 been fixed, found five more cases (P1 to P5). Every fix below is in the
 interface specification and the architecture. No requirement was eased.
 
-A test named here is in the top-level or the unit test list. "Pending" means
-no test covers the case yet. The table does not say whether a test passes
-today, which the known issues list does.
+A test named here is in the top-level or the unit test list. The table does
+not say whether a test passes today, which the known issues list does.
 
 .. list-table::
    :header-rows: 1
@@ -63,7 +62,7 @@ today, which the known issues list does.
        empty, writes and joins the tail.
      - dllp_tx same_cycle, dllp_tx same_cycle_w32, dllp_tx random, and the
        DLLP store checker's assertions (a valid slot is queued exactly once,
-       fill and replace decisions). A pipeline model of the pick is pending.
+       fill and replace decisions), and the transmit pipeline model.
    * - R6
      - On an idle link an Update_FC waited for the refresh period and then
        an NIO flit, hundreds of cycles.
@@ -115,16 +114,14 @@ today, which the known issues list does.
      - medium
      - On Reset or LinkError both sides drop partial flits and DLLPs, and
        framing restarts at the next Active.
-     - reset_a, reset_b and dllp_tx flush. The top-level resets are likely to
-       cut a DLLP in half but do not force it, so a directed case there is
-       pending.
+     - reset_mid_dllp, dllp_tx flush
    * - P1
      - A protocol layer stalling between the two beats of a flit blocked
        every NOP flit, so acks, Naks and DLLPs stopped with it.
      - high
      - A NOP flit may start while beat 0 of a new flit is held. The
        priority is replay, then a complete new flit, then a NOP flit.
-     - backpressure (stalls between beats), latency, retry nop_due
+     - beat_stall, beat_stall_window, beat_stall_events, retry nop_due
    * - P2
      - A reset shorter than the physical layer's reaction joined the old
        Active session, because the adapter requested Active again before the
@@ -133,8 +130,7 @@ today, which the known issues list does.
      - After reset, a cleared link enable or a LinkError the adapter's link
        state stays Reset, and it requests Reset, until the physical layer has
        reported Reset.
-     - pending. reset_a and reset_b hold reset for 10 to 19 cycles, longer
-       than the channel model's status delay of 2 to 3 cycles.
+     - short_reset, short_reset_b, reset_delivery
    * - P3
      - A link carrying only NOP flits never requested a Retrain however bad
        it was, because a Nak asking for nothing is not counted in the Nak run
@@ -142,8 +138,7 @@ today, which the known issues list does.
      - medium
      - The receive side counts the Naks its retry timer re-sends since the
        last CRC-good flit and requests a Retrain at ``NAK_RUN``.
-     - pending. nak_run_retrain requests a Retrain on a link carrying payload
-       flits.
+     - nop_only_retrain, the link protocol model
    * - P4
      - DLLPs picked before the output FIFO broke the two-flit limit under
        ``rdi_pl_trdy`` backpressure, because up to four flits with old picks
@@ -151,14 +146,13 @@ today, which the known issues list does.
      - high
      - The pick is made when beat 0 loads the RDI output register, and the
        FIFO holds flits with the DLP and flag zero in their CRC.
-     - pending. throughput checks the two-flit rule without backpressure, and
-       backpressure does not check it.
+     - fc_backpressure, fc_backpressure_w32
    * - P5
      - Sixteen classification rows could not map both DLLPs and
        Optimized_Update_FCs onto sixteen slots.
      - medium
      - 32 rows, 0 to 15 for DLLPs and 16 to 31 for Optimized_Update_FCs.
-     - fc_replace_replay (both row kinds in use), dllp_tx classify, regs
+     - rows_32, fc_replace_replay, dllp_tx classify, regs
 
 
 The budgets held when the reviewers recomputed them: the ack loop at a
