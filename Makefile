@@ -11,6 +11,7 @@ JOBS ?= $(shell nproc)
 export BUILD TEST SEED BER RTT JOBS
 
 RTL_F := rtl/ptm_adapter.f
+RTL_MACRO_F := rtl/ptm_adapter_macro.f
 CHECK_F := rtl/ptm_checkers.f
 REF_LIB := $(BUILD)/ptm_ref.so
 REF_SRC := $(wildcard dv/model/*.c)
@@ -30,6 +31,9 @@ lint:
 	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module ptm_adapter -GDLLP_W=$$width -f $(RTL_F); \
 	  slang --quiet --top ptm_adapter -G DLLP_W=$$width -f $(RTL_F); \
 	done
+	@echo "lint SRAM macro build"
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module ptm_adapter -f $(RTL_MACRO_F)
+	slang --quiet --top ptm_adapter -f $(RTL_MACRO_F)
 
 test: $(REF_LIB)
 	REF_LIB=$(REF_LIB) dv/run_tests.sh

@@ -21,6 +21,7 @@ command_for() {
     files=(-f "dv/unit/$bench/tb.f")
     top=ptm_${bench}_tb
   fi
+  local design=rtl/ptm_adapter.f
   local extra=()
   [ -n "${BER:-}" ] && extra+=("+BER=$BER")
   [ -n "${RTT:-}" ] && extra+=("+RTT=$RTT")
@@ -28,9 +29,10 @@ command_for() {
     case "$word" in
       +DLLP_W=*) params+=(--param "DLLP_W=${word#+DLLP_W=}") ;;
       +RANDOM_INIT) params+=(--random-init ptm_adapter) ;;
+      +SRAM_MACRO) design=rtl/ptm_adapter_macro.f ;;
     esac
   done
-  echo "$SIM_RUN -f rtl/ptm_adapter.f -f rtl/ptm_checkers.f ${files[*]} --lib $REF_LIB --top $top" \
+  echo "$SIM_RUN -f $design -f rtl/ptm_checkers.f ${files[*]} --lib $REF_LIB --top $top" \
     "--seed $seed ${params[*]} ${extra[*]} +TEST=$name +SEED=$seed $*"
 }
 

@@ -1369,6 +1369,7 @@ module ptm_tb_top
       end
       "throughput", "throughput_w32": test_throughput();
       "replay_storm": test_replay_storm();
+      "replay_storm_macro": test_replay_storm();
       "latency": test_latency();
       "seq_wrap": test_seq_wrap();
       "window": test_window();
