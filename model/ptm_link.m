@@ -132,6 +132,9 @@ end;
 
 procedure count_nak_run(var a: adapter_t);
 begin
+  if a.tx_retrain_req then
+    return;
+  end;
   if a.nak_run + 1 = NAK_RUN then
     cover "Nak run requests retrain" true;
     a.nak_run := 0;
@@ -141,25 +144,13 @@ begin
   end;
 end;
 
+-- A retired entry keeps its flit until a new flit overwrites it, so a
+-- replay in progress may still send it.
 procedure retire(var a: adapter_t; n: count_t);
 begin
-  for k := 0 to FLITS-1 do
-    if k >= a.acked & k < a.acked + n then
-      assert !isundefined(a.retry_buffer[entry_of(k)]) "retiring a free entry";
-      undefine a.retry_buffer[entry_of(k)];
-    end;
-  end;
   a.acked := a.acked + n;
   if n > 0 then
     a.nak_run := 0;
-  end;
-
-  -- a replay never resends an entry that has just been retired
-  if a.replaying then
-    if a.replay_next < a.acked then
-      cover "retirement overtakes a replay" true;
-      start_replay(a, a.acked);
-    end;
   end;
 end;
 
@@ -259,7 +250,7 @@ begin
   end;
 end;
 
--- transmit arbiter: replay, new flit, NOP flit
+-- arbiter (replay, new flit, NOP flit) and timers
 ruleset side: side_t do
   alias port: adapter[side] do
 
@@ -269,7 +260,8 @@ ruleset side: side_t do
   var
     f: flit_t;
   begin
-    assert !isundefined(port.retry_buffer[entry_of(port.replay_next)]) "replay reads a free entry";
+    assert port.retry_buffer[entry_of(port.replay_next)] = port.replay_next "replay reads another flit";
+    cover "replay resends a retired flit" port.replay_next < port.acked;
     f.kind := PAYLOAD;
     f.seq := seq_of(port.replay_next);
     f.data := port.retry_buffer[entry_of(port.replay_next)];
@@ -288,7 +280,9 @@ ruleset side: side_t do
   var
     f: flit_t;
   begin
-    assert isundefined(port.retry_buffer[entry_of(port.sent)]) "new flit overwrites an unacked entry";
+    if !isundefined(port.retry_buffer[entry_of(port.sent)]) then
+      assert port.retry_buffer[entry_of(port.sent)] < port.acked "new flit overwrites an unacked entry";
+    end;
     cover "sequence wraps" seq_of(port.sent) = 0;
     port.retry_buffer[entry_of(port.sent)] := port.sent;
     f.kind := PAYLOAD;
@@ -312,6 +306,23 @@ ruleset side: side_t do
     undefine f.data;
     send(side, f);
     port.nop_due := false;
+  end;
+
+  -- The order is free when an ack retires flits that a replay has yet to
+  -- send, and when a Nak episode closes before its Nak is sent.
+  rule "replay skips retired flits"
+    port.replaying & port.replay_next < port.acked
+  ==>
+  begin
+    cover "retirement overtakes a replay" true;
+    start_replay(port, port.acked);
+  end;
+
+  rule "Nak request withdrawn"
+    port.nak_req & !port.nak_pending
+  ==>
+  begin
+    port.nak_req := false;
   end;
 
   -- A timer is set above the round trip, so it expires when nothing that
@@ -371,6 +382,7 @@ ruleset side: side_t do
     faults < FAULTS & channel[side].count > 0 & !channel[side].slot[0].bad
   ==>
   begin
+    cover "NOP flit corrupted" channel[side].slot[0].kind = NOP;
     undefine channel[side].slot[0];
     channel[side].slot[0].bad := true;
     faults := faults + 1;
@@ -400,6 +412,7 @@ begin
     adapter[side].rx_retrain_req := false;
     adapter[side].nak_run := 0;
     adapter[side].nak_retries := 0;
+    adapter[side].nak_pending := false;
   end;
 end;
 
@@ -410,8 +423,6 @@ begin
   link := ACTIVE;
   for side: side_t do
     start_replay(adapter[side], adapter[side].acked);
-    adapter[side].nak_pending := false;
-    adapter[side].nak_req := false;
   end;
 end;
 
@@ -439,7 +450,7 @@ begin
 end;
 
 -- properties
-invariant "no retrain after a single fault"
+invariant "no retrain on a lossless channel or after one fault"
   faults <= 1 ->
     (link = ACTIVE
      & forall side: side_t do

@@ -22,8 +22,8 @@ type
   ack_t: enum {NO_ACK, ACK, NAK};
   link_t: enum {ACTIVE, RETRAIN};
 
-  -- index is the flit number of a payload flit; a NOP flit carries the
-  -- number of flits assigned when it was issued (its SEQ is one less)
+  -- The index of a payload flit is its flit number. A NOP flit holds the
+  -- number of flits assigned when it was issued, one more than its SEQ.
   flit_t: record
     kind: kind_t;
     index: count_t;
@@ -155,8 +155,6 @@ begin
   end;
 end;
 
--- D17: the pick takes the old value and an accept in the same cycle treats
--- the slot as empty
 procedure clock(trdy: boolean; ack: ack_t; ack_to: count_t; timer: boolean;
                 fresh_ready: boolean; accept: boolean; link_toggle: boolean);
 var
@@ -202,6 +200,8 @@ begin
       if !fifo[0].picked & !is_marker(fifo[0].flit) then
         fifo[0].picked := true;
         picked_now := true;
+        cover "pick while retraining" link = RETRAIN;
+        cover "pick and accept in one cycle" accept & slot_valid;
         if slot_valid then
           assert queue_count = 1 "picked slot not queued";
           fifo[0].dlp := slot_value;
@@ -229,6 +229,7 @@ begin
       out_beat := 1;
     end;
   end;
+  cover "beat 1 waits for rdi_pl_trdy" link = ACTIVE & out_valid & out_beat = 1 & !trdy;
 
   -- combine and FIFO write
   if header_reg.valid then
@@ -282,6 +283,7 @@ begin
       f.index := replay_next;
       f.replay_first := replay_restart;
       issue_source := REPLAY;
+      cover "marker flit replayed" replay_next = MARKER_FLIT;
       r.data := retry_ram[0][entry_of(replay_next)];
       replay_restart := false;
       if replay_next + 1 = next then
@@ -304,6 +306,10 @@ begin
       next := next + 1;
       issued_flit := true;
     elsif nop_due | slot_valid then
+      cover "NOP flit while a DLLP waits" slot_valid;
+      cover "second NOP flit for one waiting DLLP"
+        slot_valid & ((header_reg.valid & header_reg.flit.kind = NOP)
+                      | (select_reg.valid & select_reg.flit.kind = NOP));
       f.kind := NOP;
       f.index := next;
       f.replay_first := false;
@@ -329,19 +335,10 @@ begin
     if ack_to > acked then
       retired := true;
       acked := ack_to;
-      if replaying then
-        if replay_next < acked then
-          if acked = next then
-            replaying := false;
-            undefine replay_next;
-            replay_restart := false;
-          else
-            replay_next := acked;
-          end;
-        end;
-      end;
     end;
     if ack = NAK then
+      cover "Nak in the middle of a replayed flit" issuing & issue_source = REPLAY;
+      cover "Nak restarts a replay" replaying;
       if acked < next then
         replaying := true;
         replay_next := acked;
@@ -352,17 +349,31 @@ begin
     end;
   end;
 
+  -- A replay skips flits that are retired before it sends them. The order is
+  -- free here, and the link model covers the other choice.
+  if replaying & replay_next < acked then
+    cover "replay skips retired flits" true;
+    if acked = next then
+      replaying := false;
+      undefine replay_next;
+      replay_restart := false;
+    else
+      replay_next := acked;
+    end;
+  end;
+
   -- replay timer: a retirement in the same cycle wins, and an expiry during
   -- a replay is ignored
+  cover "timer expiry loses to a retirement" timer & retired;
   if timer & link = ACTIVE & !retired & !replaying & acked < next then
     replaying := true;
     replay_next := acked;
     replay_restart := true;
   end;
 
-  -- DLLP accept
-  -- A flit whose beat 0 loaded in this cycle starts on RDI after the accept,
-  -- so it counts against the bound.
+  -- DLLP accept. A pick in this cycle has already taken the old value, so
+  -- the accept sees an empty slot and joins the queue tail. The flit that
+  -- picked reaches RDI after the accept and counts against the bound.
   if accept then
     accepted := accepted + 1;
     if !slot_valid | tracked > 0 then
@@ -386,12 +397,14 @@ begin
     reserved := reserved - 1;
   end;
   credit := reserved < FIFO_FLITS;
+  cover "output FIFO full" fifo_count = FIFO_FLITS;
 
   -- link state
   if link_toggle then
     if link = ACTIVE then
       link := RETRAIN;
       retrains := retrains + 1;
+      cover "retrain rewinds a half-sent flit" wire_half & fifo[0].picked & fifo[0].dlp > 0;
       wire_half := false;
       out_valid := false;
       undefine out_beat;
@@ -412,7 +425,8 @@ ruleset trdy: boolean; ack: ack_t; ack_to: count_t; timer: boolean;
         fresh_ready: boolean; accept: boolean; link_toggle: boolean do
   rule "clock"
     (ack = NO_ACK -> ack_to = 0)
-    & (ack != NO_ACK -> (ack_to >= acked & ack_to <= wire_high))
+    & (ack = ACK -> (ack_to > acked & ack_to <= wire_high))
+    & (ack = NAK -> (ack_to >= acked & ack_to <= wire_high))
     & (accept -> accepted < DLLPS)
     & (link_toggle -> (link = RETRAIN | retrains < RETRAINS))
     & (trdy -> (link = ACTIVE & out_valid))
