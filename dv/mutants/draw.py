@@ -229,6 +229,7 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="lines to draw, half of them control")
     parser.add_argument("--seed", type=int, default=FIRST_SEED)
     parser.add_argument("--add", action="store_true", help="append to the existing table")
+    parser.add_argument("--kind", choices=["control", "datapath"], help="draw this class only")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     parser.add_argument("--table", type=Path, default=TABLE)
     args = parser.parse_args()
@@ -251,7 +252,10 @@ def main():
 
     rng = random.Random(args.seed)
     drawn = []
-    for kind, count in (("control", (args.count + 1) // 2), ("datapath", args.count // 2)):
+    split = (("control", (args.count + 1) // 2), ("datapath", args.count // 2))
+    if args.kind:
+        split = ((args.kind, args.count),)
+    for kind, count in split:
         group = [entry for entry in pool if entry["class"] == kind]
         if len(group) < count:
             print(f"only {len(group)} {kind} lines to draw from", file=sys.stderr)
