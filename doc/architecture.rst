@@ -82,7 +82,7 @@ register map, and ``ptm_crc_pkg`` with the CRC column tables written by
    * - ``ptm_ingress_if``
      - fdi_tx, retry
      - The head beat of the ingress FIFO, ``flit_ready`` (beat 0 at the head
-       and beat 1 held or being accepted), ``marker``, ``dlp_fixed`` and
+       and beat 1 held or being accepted), ``dlp_fixed`` and
        ``pop``.
    * - ``ptm_txbeat_if``
      - retry, rdi_tx

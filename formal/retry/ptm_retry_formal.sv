@@ -129,7 +129,6 @@ module ptm_retry_formal
     ingress.head_beat = held_beat[0];
     ingress.data = held_data[0];
     ingress.flit_ready = held != 0 && !held_beat[0] && (held == 2 || arriving && arrive_beat);
-    ingress.marker = held_marker;
     ingress.dlp_fixed = held_dlp_fixed;
   end
 

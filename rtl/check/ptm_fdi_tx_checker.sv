@@ -14,7 +14,6 @@ module ptm_fdi_tx_checker
     input logic      [BEAT_W-1:0] head_data,
     input logic                   flit_ready,
     input logic                   dlp_fixed,
-    input logic                   marker,
     input logic                   pop
 );
 
@@ -62,9 +61,6 @@ module ptm_fdi_tx_checker
   fixed_only_standard :
   assert property (@(posedge clk) disable iff (!rst_n) flit_ready && mode_lo |-> !dlp_fixed);
 
-  fixed_is_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) flit_ready && dlp_fixed |-> marker);
-
 endmodule
 
 bind ptm_fdi_tx ptm_fdi_tx_checker u_fdi_tx_checker (
@@ -80,6 +76,5 @@ bind ptm_fdi_tx ptm_fdi_tx_checker u_fdi_tx_checker (
     .head_data   (out.data),
     .flit_ready  (out.flit_ready),
     .dlp_fixed   (out.dlp_fixed),
-    .marker      (out.marker),
     .pop         (out.pop)
 );

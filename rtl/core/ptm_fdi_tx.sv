@@ -30,10 +30,7 @@ module ptm_fdi_tx
     logic [BEAT_W-1:0] data;
   } beat_entry_t;
 
-  typedef struct packed {
-    logic dlp_fixed;
-    logic marker;
-  } flit_info_t;
+  typedef struct packed {logic dlp_fixed;} flit_info_t;
 
   logic                              active;
   logic                              flush;
@@ -60,6 +57,7 @@ module ptm_fdi_tx
   logic                              flag_in;
   logic                              dlp_bit31;
   logic                              lo_marker_bit;
+  logic                              arriving_marker;
   logic           [     LEVEL_W-1:0] flits_held;
   ptm_fdi_tx_ev_t                    ev_q;
   logic                              unused_fifo_status;
@@ -104,7 +102,7 @@ module ptm_fdi_tx
 
   always_comb begin
     arriving.dlp_fixed = !ctrl.mode_lo && flag_q && dlp_bit31;
-    arriving.marker = ctrl.mode_lo ? lo_marker_bit : arriving.dlp_fixed;
+    arriving_marker = ctrl.mode_lo ? lo_marker_bit : arriving.dlp_fixed;
   end
 
   // adapter-owned fields
@@ -161,7 +159,6 @@ module ptm_fdi_tx
   assign out.head_beat = head.beat;
   assign out.flit_ready = !empty && !head.beat && (level > LEVEL_W'(1) || beat1_arriving);
   assign out.dlp_fixed = info_now.dlp_fixed;
-  assign out.marker = info_now.marker;
 
   always_comb begin
     out.data = head.data;
@@ -178,7 +175,7 @@ module ptm_fdi_tx
       ev_q <= '0;
     end else begin
       ev_q.flit_in <= beat1_arriving;
-      ev_q.marker <= beat1_arriving && arriving.marker;
+      ev_q.marker <= beat1_arriving && arriving_marker;
       ev_q.marker_flag_bad <= beat1_arriving && !ctrl.mode_lo && flag_q && !dlp_bit31;
       ev_q.wrong_mode_flag <= beat1_arriving && ctrl.mode_lo && flag_q;
       ev_q.flush_flits <= flush ? FLUSH_W'(flits_held) : '0;

@@ -319,7 +319,7 @@ module ptm_retry #(
   assign in.pop = start_new || (finish_beat1 && (src_q == SRC_NEW));
 
   // ingress status the arbiter does not need, since flit_ready implies it
-  assign unused_ingress = ^{in.head_valid, in.head_beat, in.marker};
+  assign unused_ingress = ^{in.head_valid, in.head_beat};
 
   // retry banks
   // Bank 0 is written when a new flit starts and read ahead while a replay waits; bank 1 is

@@ -8,11 +8,10 @@ interface ptm_ingress_if #(
   logic              head_beat;
   logic [BEAT_W-1:0] data;
   logic              flit_ready;
-  logic              marker;
   logic              dlp_fixed;
   logic              pop;
 
-  modport src(output head_valid, head_beat, data, flit_ready, marker, dlp_fixed, input pop);
-  modport dst(input head_valid, head_beat, data, flit_ready, marker, dlp_fixed, output pop);
-  modport mon(input head_valid, head_beat, data, flit_ready, marker, dlp_fixed, pop);
+  modport src(output head_valid, head_beat, data, flit_ready, dlp_fixed, input pop);
+  modport dst(input head_valid, head_beat, data, flit_ready, dlp_fixed, output pop);
+  modport mon(input head_valid, head_beat, data, flit_ready, dlp_fixed, pop);
 endinterface

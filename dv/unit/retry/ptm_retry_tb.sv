@@ -126,7 +126,6 @@ module ptm_retry_tb;
     ingress.head_beat = head_beat;
     ingress.data = head_data;
     ingress.flit_ready = flit_ready;
-    ingress.marker = head_marker;
     ingress.dlp_fixed = head_dlp_fixed;
     txbeat.credit = credit;
     ack.rx_valid = rx_valid;
