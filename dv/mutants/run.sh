@@ -168,6 +168,7 @@ echo "$ids" | (cd "$root" && xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {
 # summary: passed means the mutant was killed
 passed=0
 failed=0
+waived=0
 : >"$build/results.tsv"
 for id in $ids; do
   test=$(field "$id" 9)
@@ -177,13 +178,20 @@ for id in $ids; do
   if [ "${MUTANT_DRY:-0}" != 1 ] && [ "$base" != passed ]; then
     status="test fails unchanged"
   fi
+  # a survivor waived in the table, with its reason, does not fail the run
+  note=$(field "$id" 10)
+  if [ "$status" = survived ] && [[ "$note" == waived* ]]; then
+    status="survived, $note"
+    waived=$((waived + 1))
+  fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$(field "$id" 6)" "$test" "$status" | tee -a "$build/results.tsv"
-  if [ "$status" = killed ] || [ "$status" = builds ]; then
+  if [ "$status" = killed ] || [ "$status" = builds ] || [[ "$status" == "survived, waived"* ]]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
   fi
 done
+[ "$waived" -le 2 ] || { echo "mutants: $waived waivers, more than the two allowed"; failed=$((failed + 1)); }
 
 if [ "${MUTANT_UPDATE:-0}" = 1 ] && [ "${MUTANT_DRY:-0}" != 1 ]; then
   python3 - "$table" "$build/results.tsv" <<'EOF'
@@ -193,7 +201,7 @@ status = dict(line.rstrip("\n").split("\t")[0::3] for line in open(results) if l
 out = []
 for line in open(table).read().split("\n"):
     cells = line.split("\t")
-    if len(cells) == 10 and cells[0] in status:
+    if len(cells) == 10 and cells[0] in status and not cells[9].startswith("waived"):
         cells[9] = status[cells[0]]
     out.append("\t".join(cells))
 open(table, "w").write("\n".join(out))
@@ -203,7 +211,7 @@ fi
 if [ "${MUTANT_DRY:-0}" = 1 ]; then
   echo "mutants: $passed of $((passed + failed)) apply and elaborate"
 else
-  echo "mutants: $passed killed of $((passed + failed)); rows with \"no build\" or \"line gone\" leave the table"
+  echo "mutants: $((passed - waived)) killed and $waived waived of $((passed + failed)); rows with \"no build\" or \"line gone\" leave the table"
 fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
