@@ -1031,3 +1031,205 @@
              reset_starts[SIDE_B]);
     if (phy_session != 9) tb_error($sformatf("%0d link sessions, expected nine", phy_session));
   endtask
+
+  // crc_log
+
+  // The first CRC-bad flit B takes on RDI once armed, with its SEQ as it arrived
+  bit crc_watch;
+  bit crc_in_second;
+  beat_t crc_in_beat0;
+  bit crc_bad_caught;
+  logic [7:0] crc_bad_seq;
+  longint crc_bad_cycle;
+
+  always @(posedge clk) begin
+    if (fdi_pl_state_sts[SIDE_B] != LINK_ACTIVE) crc_in_second = 1'b0;
+    else if (rdi_pl_valid[SIDE_B] === 1'b1) begin
+      if (!crc_in_second) crc_in_beat0 = rdi_pl_data[SIDE_B];
+      else if (crc_watch && !crc_bad_caught &&
+               ptm_ref_crc_ok({rdi_pl_data[SIDE_B], crc_in_beat0}) == 0) begin
+        crc_bad_caught = 1'b1;
+        crc_bad_seq = crc_in_beat0[8*SEQ_BYTE+:8];
+        crc_bad_cycle = cycle;
+      end
+      crc_in_second = !crc_in_second;
+    end
+  end
+
+  // One payload flit from A arrives CRC-bad well into the session. B's ERR_LOG must show class
+  // ERR_RX_CRC with the SEQ as received and the expected sequence, which is the number of A's
+  // flits delivered so far. B sends less than A so that its own sequence fields differ.
+  task automatic test_crc_log();
+    ptm_rng rng = new(longint'(seed) * 67 + 23);
+    int target = 100 + rng.below(100);
+    int waited = 0;
+    logic [7:0] expected;
+    int unsigned log;
+
+    bring_up();
+    flit_gap_pct = '{10, 40};
+    send(-1, -1);
+    while (stat(SIDE_A, STAT_RX_NEXT) < target && waited++ < 5000) @(posedge clk);
+    if (stat(SIDE_A, STAT_RX_NEXT) < target) tb_error("B was slow to take A's first flits");
+
+    apb_write(REG_ERR_STATUS, 32'hF_FFFF, SIDE_B);
+    apb_write(REG_ERR_LOG, 0, SIDE_B);
+    expect_read(SIDE_B, REG_ERR_LOG, 0);
+    crc_watch = 1'b1;
+    hit_kind[SIDE_A] = HIT_PAYLOAD;
+    hit_fault[SIDE_A] = FAULT_CORRUPT;
+    hit_count[SIDE_A] = 1;
+    wait_hit_made(SIDE_A, 2000, "the CRC error");
+    waited = 0;
+    while (!crc_bad_caught && waited++ < rtt + 100) @(posedge clk);
+    if (!crc_bad_caught) tb_error("B never took the CRC-bad flit");
+
+    // Flits behind the bad one are go-back-N fill until the replay comes, so once the flits
+    // ahead of it have left on FDI the delivered count stands at the expected sequence.
+    repeat (10) @(posedge clk);
+    expected = 8'(stat(SIDE_A, STAT_RX_NEXT));
+    $display("cycle %0d: B took a CRC-bad flit with SEQ %0d, expected sequence %0d",
+             crc_bad_cycle, crc_bad_seq, expected);
+    repeat (1000) @(posedge clk);
+    stop_and_drain();
+    check_counters();
+    expect_counter(SIDE_B, CNT_RX_CRC_BAD, 1);
+    expect_read(SIDE_B, REG_ERR_STATUS, 1 << ERR_RX_CRC);
+    apb_read(REG_ERR_LOG, log, SIDE_B);
+    $display("B: ERR_LOG %08x", log);
+    if (log != {1'b1, 10'h0, 5'(ERR_RX_CRC), crc_bad_seq, expected})
+      tb_error($sformatf("B: ERR_LOG %08x, expected class %0d, SEQ %0d and expected sequence %0d",
+                         log, ERR_RX_CRC, crc_bad_seq, expected));
+  endtask
+
+  // status_replay
+
+  localparam int STATUS_REPLAY_BIT = 6;
+  localparam int unsigned STATUS_IDLE = {28'h0, LINK_ACTIVE, LINK_ACTIVE};
+
+  // A corrupted payload flit makes A replay about a round trip of flits at full rate. STATUS
+  // bit 6 must show the replay to a read while it runs, and read 0 before and after it.
+  task automatic test_status_replay();
+    int unsigned status;
+    int replays_before;
+    int reads = 0;
+    int reads_set = 0;
+    int early_set = 0;
+    longint start;
+    longint replay_end = 0;
+
+    bring_up();
+    expect_read(SIDE_A, REG_STATUS, STATUS_IDLE);
+    send(-1, -1);
+    repeat (300) @(posedge clk);
+
+    // traffic without errors
+    repeat (100) begin
+      apb_read(REG_STATUS, status, SIDE_A);
+      if (status[STATUS_REPLAY_BIT]) early_set++;
+    end
+    if (replays[SIDE_A] != 0) tb_error("A replayed on an error-free link");
+    if (early_set != 0) tb_error($sformatf("STATUS showed a replay in %0d of 100 reads before any",
+                                           early_set));
+
+    // the replay, polled from the hit until 16 cycles after the model saw its last flit leave
+    replays_before = replays[SIDE_A];
+    start = cycle;
+    hit_kind[SIDE_A] = HIT_PAYLOAD;
+    hit_fault[SIDE_A] = FAULT_CORRUPT;
+    hit_count[SIDE_A] = 1;
+    while (replay_end == 0 || cycle < replay_end + 16) begin
+      apb_read(REG_STATUS, status, SIDE_A);
+      reads++;
+      if (status[STATUS_REPLAY_BIT]) reads_set++;
+      if (replay_end == 0 && replays[SIDE_A] > replays_before && stat(SIDE_A, STAT_REPLAYING) == 0)
+        replay_end = cycle;
+      if (replay_end == 0 && cycle > start + 3000) begin
+        tb_error("A did not replay after the CRC error");
+        break;
+      end
+    end
+    $display("replay of %0d cycles: STATUS bit 6 set in %0d of %0d reads from the hit on",
+             replay_end - replay_started[SIDE_A], reads_set, reads);
+    if (reads_set == 0) tb_error("STATUS bit 6 was never seen set during the replay");
+    stop_and_drain();
+    check_counters();
+    expect_read(SIDE_A, REG_STATUS, STATUS_IDLE);
+  endtask
+
+  // clean_status
+
+  ptm_cnt_e quiet_counters[] = '{
+      CNT_RX_CRC_BAD,
+      CNT_RX_SEQ_GAP,
+      CNT_RX_OUT_OF_WINDOW,
+      CNT_RX_NOP_SEQ_BAD,
+      CNT_RX_KIND_RSVD,
+      CNT_RX_DUPLICATE,
+      CNT_RX_GBN_FILL,
+      CNT_RX_NAK_SCHED,
+      CNT_RX_NAK_RETRY,
+      CNT_RX_PARTIAL_DROP,
+      CNT_NAK_RX,
+      CNT_NAK_NOOP,
+      CNT_NAK_RETIRED,
+      CNT_ACK_BAD,
+      CNT_REPLAY,
+      CNT_TX_FLIT_REPLAY,
+      CNT_REPLAY_TIMEOUT,
+      CNT_RETRAIN_TX,
+      CNT_RETRAIN_RX,
+      CNT_DLLP_TX_DROP_NOREPLACE,
+      CNT_DLLP_TX_UNCLASSIFIED,
+      CNT_DLLP_TX_ZERO,
+      CNT_DLLP_TX_OFC_BIT31,
+      CNT_DLLP_TX_OFC_CHANGE,
+      CNT_DLLP_RX_DROP_NOREPLACE,
+      CNT_DLLP_RX_UNCLASSIFIED,
+      CNT_DLP_FLAG_ZERO,
+      CNT_LO_DLP_MARKER,
+      CNT_FDI_MARKER_FLAG_BAD,
+      CNT_FDI_WRONG_MODE
+  };
+
+  // Random traffic both ways on an error-free link leaves no error class, no log, no irq and
+  // no count of anything gone wrong. Plain DLLP types stay out, because their rows forbid
+  // replacement and a second one offered while the first waits is a protocol-layer error.
+  task automatic test_clean_status(input bit lo);
+    ptm_rng rng = new(longint'(seed) * 79 + 31 + lo);
+    ber_ppm = 0;
+    reset_both();
+    apb_write(REG_IRQ_EN, 32'hF_FFFF);
+    configure(SIDE_BOTH, lo);
+    wait_link_up();
+    for (int side = 0; side < 2; side++) begin
+      flit_gap_pct[side] = rng.below(30);
+      beat_gap_pct[side] = rng.below(20);
+      marker_pct[side] = 5 + rng.below(20);
+      stall_pct[side] = rng.below(30);
+      dllp_gap_pct[side] = rng.below(30);
+      ofc_pct[side] = rng.below(60);
+      $display("%s: flit gaps %0d%%, beat gaps %0d%%, markers %0d%%, stalls %0d%%, DLLP gaps %0d%%",
+               side_name(side), flit_gap_pct[side], beat_gap_pct[side], marker_pct[side],
+               stall_pct[side], dllp_gap_pct[side]);
+    end
+    send(1500, 1500);
+    wait_drained();
+    final_checks(1'b0);
+    print_measurements();
+    print_counters();
+    check_counters();
+
+    for (int side = 0; side < 2; side++) begin
+      expect_read(side, REG_ERR_STATUS, 0);
+      expect_read(side, REG_ERR_LOG, 0);
+      if (irq[side] !== 1'b0) tb_error($sformatf("%s: irq %b on a clean link", side_name(side),
+                                                 irq[side]));
+      foreach (quiet_counters[i]) expect_counter(side, quiet_counters[i], 0);
+      expect_counter_above(side, CNT_MARKER_RX, 0);
+      expect_counter_above(side, CNT_DLLP_RX_FWD, 0);
+    end
+    if (phy_session != 1 || phy_retrains != 0)
+      tb_error($sformatf("%0d link sessions and %0d retrains, expected one and none", phy_session,
+                         phy_retrains));
+  endtask

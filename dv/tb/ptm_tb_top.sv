@@ -1430,6 +1430,10 @@ module ptm_tb_top
       "seq_gap": test_seq_gap();
       "beat_stall_events": test_beat_stall_events();
       "reset_delivery": test_reset_delivery();
+      "crc_log": test_crc_log();
+      "status_replay": test_status_replay();
+      "clean_status": test_clean_status(1'b0);
+      "clean_status_lo": test_clean_status(1'b1);
       default: $fatal(1, "unknown test %s", test);
     endcase
     finish(test);
