@@ -393,6 +393,11 @@ module ptm_rdi_rx
     end
   end
 
-  assign ev.rdi_rx = events_q;
+  // A flit accepted in the last Active cycle reaches DLP receive in the first Reset cycle, where it
+  // is not delivered, so we withdraw its accept count there as well.
+  always_comb begin
+    ev.rdi_rx = events_q;
+    ev.rdi_rx.flit_accept = events_q.flit_accept && !flush;
+  end
 
 endmodule
