@@ -6,6 +6,7 @@
 module ptm_rdi_rx
   import ptm_pkg::*;
   import ptm_crc_pkg::*;
+  import ptm_crc_block_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -19,53 +20,8 @@ module ptm_rdi_rx
     input logic [BEAT_W-1:0] rdi_pl_data
 );
 
-  localparam int CRC_W = 32;
-  localparam logic [CRC_W-1:0] CRC_POLY = 32'hedb8_8320;
   localparam int WINDOW_W = 6;
   localparam int RUN_W = 8;
-
-  // CRC matrices
-
-  // Raw CRC register after a run of zero bits.
-  function automatic logic [CRC_W-1:0] crc_shift(input logic [CRC_W-1:0] start, input int bits);
-    logic [CRC_W-1:0] value;
-    value = start;
-    for (int n = 0; n < bits; n++) value = (value >> 1) ^ (value[0] ? CRC_POLY : '0);
-    return value;
-  endfunction
-
-  // The first 32 columns of the 128-byte block matrix. Beat 1 enters the matrix behind four zero
-  // bytes, which leave the register at zero, so the other columns are the beat 1 table.
-  function automatic logic [CRC_W-1:0][CRC_W-1:0] lead_columns();
-    logic [CRC_W-1:0][CRC_W-1:0] columns;
-    for (int i = 0; i < CRC_W; i++) columns[i] = crc_shift(CRC_B1_COL[i], CRC_W);
-    return columns;
-  endfunction
-
-  // Beat 0's share is pushed through the 992 covered bits of beat 1.
-  function automatic logic [CRC_W-1:0][CRC_W-1:0] tail_columns();
-    logic [CRC_W-1:0][CRC_W-1:0] columns;
-    for (int i = 0; i < CRC_W; i++) columns[i] = crc_shift(CRC_W'(1) << i, B1_CRC_COVER_W);
-    return columns;
-  endfunction
-
-  localparam logic [CRC_W-1:0][CRC_W-1:0] LEAD_COL = lead_columns();
-  localparam logic [CRC_W-1:0][CRC_W-1:0] TAIL_COL = tail_columns();
-
-  function automatic logic [CRC_W-1:0] block_crc(input logic [BEAT_W-1:0] word);
-    logic [CRC_W-1:0] value;
-    value = '0;
-    for (int i = 0; i < CRC_W; i++) if (word[i]) value ^= LEAD_COL[i];
-    for (int i = CRC_W; i < BEAT_W; i++) if (word[i]) value ^= CRC_B1_COL[i-CRC_W];
-    return value;
-  endfunction
-
-  function automatic logic [CRC_W-1:0] tail_crc_of(input logic [CRC_W-1:0] head);
-    logic [CRC_W-1:0] value;
-    value = '0;
-    for (int i = 0; i < CRC_W; i++) if (head[i]) value ^= TAIL_COL[i];
-    return value;
-  endfunction
 
   logic flush;
   logic active;
