@@ -1,0 +1,93 @@
+Known issues
+============
+
+This list holds every failing test, missed target, unbuilt feature and known
+weakness of the block as it stands. A test named in ``dv/known_failing.list``
+is reported by ``make test`` but does not fail it.
+
+Failing tests
+-------------
+
+No test in the top-level or unit lists fails at its listed seed.
+
+Sign-off steps not run
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - State
+   * - Place and route (``make pnr``)
+     - Not built. The layout of the full adapter, or of its units from one
+       configuration and SDC, has not been run, so no routed netlist, router
+       DRC count or slow- and fast-corner slack after routing exists. Only
+       ``make synth`` has timed the design, on synthesis's own layout
+       estimate.
+   * - Equivalence of the routed netlist to the RTL
+     - Not run, because no routed netlist exists.
+   * - Gate-level simulation
+     - Not run. The synthesized netlist has not been simulated with a
+       top-level test, nor started from X to check that every control output
+       is known after reset.
+   * - Fast-corner timing
+     - ``make synth`` reports the slow corner only. Hold at the fast corner
+       needs the layout.
+
+Weaknesses
+----------
+
+* Counter saturation is not exercised. Reaching it takes 2^32 events, so no
+  simulation reaches the saturating branch of the counters (the one line of
+  ``ptm_ctrl`` that coverage reports unreached). The same holds for the
+  16-bit saturation of the ack timer in the retry unit and of a slot's age
+  in the DLLP store.
+* The receive holds never replace or drop a DLLP at ``DLLP_W`` 16 or 32,
+  because the ``fdi_pl_dllp`` serializer drains a hold as fast as DLPs can
+  arrive. ``CNT_DLLP_RX_REPLACED``, ``CNT_DLLP_RX_DROP_NOREPLACE`` and the
+  error class ``ERR_DLLP_RX_DROP`` therefore cannot be raised from the ports.
+  The shared slot logic behind them is exercised in the transmit store.
+* The two-flit rule for an accepted Update_FC holds only when no older DLLP
+  is waiting, as the specification states. With a DLLP offered in every flit,
+  a backlog that forms at link-up persists, and at ``DLLP_W`` 32 six and 24
+  of about 4,000 DLLPs took a third flit in ``throughput_w32``.
+* A Nak that asks for a replay in the cycle a new flit starts makes that flit
+  leave twice: once new, once as the last flit of the replay. The receiver
+  drops the first copy as go-back-N fill, so only one flit time is lost.
+* The replay proof constrains the replay timeout to 1 to 12 cycles, the ack
+  delay to 1 to 8 and the Nak-run threshold to 1 to 6, so that timeouts
+  happen within reach of the prover.
+* Hand-planted faults in the retry unit showed two meetings that no test
+  tells apart: a replay timeout in the same cycle as a retiring ack, and a
+  Nak that both retires flits and asks for a replay with ``NAK_RUN`` at 1.
+* The testbench checks the timers to within 8 cycles of their programmed
+  values, so an error of a cycle or two in a timer compare is not caught.
+* No test sends an RDI beat in the cycle the receive beat count restarts at
+  link-up. The specification allows it when the physical layer reports
+  Active to one end a cycle or more before the other, which the channel
+  model never does, so coverage reports that branch of ``ptm_rdi_rx``
+  unreached.
+* The scoreboard checks some outcomes at the ports rather than predicting
+  them exactly. DLLP freshness is checked from the cycle a flit's beat 0
+  first shows on RDI, with a margin of three cycles for the accept point.
+  ACK_SEQ must never step back and must stay within 64 behind and 4 ahead of
+  the flits delivered. The counters of receive decisions (duplicate,
+  go-back-N fill, sequence gap, Naks scheduled) are checked exactly only in
+  directed tests and as nonzero elsewhere.
+* In ``crc_log`` the corrupted flit's SEQ byte happened to arrive intact on
+  every seed run, so the log of a CRC-bad flit whose SEQ itself is corrupted
+  is not exercised.
+* The coverage run checks that every cover property in the benches and
+  checkers is hit, but no test plan lists the cover points that should
+  exist.
+* Verilator inlines the whole top-level testbench into one function, so the
+  coverage build compiles the generated model without optimization.
+* The retry unit reads bank 0 ahead of a replayed flit and may use the read
+  data several cycles later, while the replay waits for an output credit. The
+  platform's macro views do not say whether the read data holds through idle
+  cycles. Our simulation model of the macro holds it, and no write reaches
+  the bank in between.
+* The specification leaves open what timers and thresholds programmed to 0
+  do, and which sequence numbers ``ERR_LOG`` holds for the replay-timeout
+  and retrain classes.

@@ -1,0 +1,103 @@
+# Patmos-D2D
+
+Patmos-D2D is the link layer of a die-to-die adapter for 256-byte PCIe and
+CXL.io flits, written in SystemVerilog for ASAP7 at 360 MHz. It sits between
+the protocol layer (FDI) and the physical layer (RDI) with a 128-byte beat in
+each direction. It keeps every flit in a 64-entry retry buffer until the far
+adapter acknowledges it, replays go-back-N under CRC-32, inserts DLLPs from 16
+slots into whichever flit leaves next, and hands each received flit to the
+protocol layer exactly once and in order. The flit layout, the CRC and the
+DLLP classification are the house's own, and the block claims no UCIe
+conformance.
+
+```
+            FDI (protocol layer)                              RDI (physical layer)
+ fdi_lp_data ──► ptm_fdi_tx ──► ptm_retry ─────────► ptm_rdi_tx ──► rdi_lp_data
+ fdi_lp_dllp ──► ptm_dllp_tx    (arbiter, 2 x 64 x 1024   (CRC-32, output FIFO,
+ fdi_pl_nio_req ◄──┘  │          retry SRAM, seq, ack)     late DLP pick) ◄── rdi_pl_trdy
+                      └── DLLP pick ──────────────────────────┘
+                                    ▲ ack / Nak
+ fdi_pl_data ◄── ptm_dlp_rx ◄────── ptm_rdi_rx ◄───────────────────────── rdi_pl_data
+ fdi_pl_dllp ◄──┘ (holds,           (CRC check, sequence window,
+                   serializer)        Nak scheduling)
+                 ptm_ctrl: APB registers, classification table, timers, counters,
+                 error log, irq, link-state sequencing (rdi_pl_state_sts / rdi_lp_state_req)
+```
+
+## Features
+
+- Flat FDI, RDI and APB ports, one clock and one synchronous reset, and a
+  `DLLP_W` parameter of 16 or 32.
+- Retry buffer of two 64 x 1024 banks behind a RAM wrapper, which maps each
+  bank onto four ASAP7 `fakeram7_64x256` macros. The arbiter takes a pending
+  replay first, then a new flit, then a NOP flit.
+- Go-back-N replay on Nak or timeout, with 8-bit sequence numbers and a
+  piggybacked cumulative ack in every flit. A Nak run or a run of receive-side
+  Nak retries requests Retrain.
+- CRC-32 (IEEE 802.3, as zlib's `crc32`) over bytes 0 to 251. The CRC is
+  computed without the DLP, so the DLLP is picked as beat 0 loads the RDI
+  output register and the CRC is patched in beat 1.
+- DLLP store with 16 slots, stale replacement and oldest-first order. DLP
+  receive holds feed a `fdi_pl_dllp` serializer with no gap between DLLPs.
+  Both sides use a 32-row classification table, with rows 0 to 15 for DLLPs
+  and rows 16 to 31 for Optimized_Update_FCs.
+- Flit_Marker handling in standard and latency-optimized modes. Every bad
+  input from either side has a defined action, a counter, a sticky error bit
+  and an entry in the first-error log, and none of them hangs the link.
+- APB register map with a C header, `sw/ptm_regs.h`, that the testbench
+  includes.
+
+The specification is in `doc/interface.rst`, the microarchitecture in
+`doc/architecture.rst`, the design review in `doc/design_review.rst` and the
+open points in `doc/known_issues.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Throughput, error-free, RTT 100, a DLLP offered every flit | at least 0.98 flits per two cycles each way | 1.0000 each way at `DLLP_W` 16 and 32, no DLLP dropped | `make test TEST=throughput`, `TEST=throughput_w32` |
+| Goodput at a flit error rate of 1e-3, RTT 100 | at least 85% of the error-free figure | 94.7% and 95.0% (seed 3), nothing lost, duplicated or reordered | `make test TEST=replay_storm SEED=3 BER=1e-3 RTT=100` |
+| FDI-to-RDI latency per beat, no replay | at most 6 cycles | 4 back to back, 5 after idle with an ack owed | `make test TEST=latency` |
+| RDI-to-FDI latency per beat, no replay | at most 6 cycles | 4 | `make test TEST=latency` |
+| Update_FC accepted with no older DLLP waiting | on the wire within two flits | within two flits, also under `rdi_pl_trdy` backpressure | `make test TEST=throughput`, `TEST=fc_backpressure` |
+| Line and branch coverage of `rtl/core` and `rtl/lib` | 90% each | 99.9% lines, 98.6% branches | `make coverage` |
+| Replay ordering at 4 entries and 3-bit sequences | proved | proved unbounded (abc pdr) | `make formal` |
+| Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 387,323 states, 95 s and 90 s | `make model` |
+| Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
+| Full adapter at the ASAP7 slow corner | 2.78 ns | 103,261 cells (25,057 registers, 8 macros), met with 40 ps to spare by synthesis's layout estimate | `make synth` |
+
+## Running
+
+```
+make lint      # Verilator -Wall and slang, DLLP_W 16 and 32
+make test      # the top-level and unit test lists
+make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
+make coverage  # line and branch coverage in Verilator
+make formal    # replay-ordering proof
+make model     # the two Murphi protocol models (outside CI)
+make synth     # full-design synthesis at the slow corner (outside CI)
+make mutants   # planted one-line faults against their tests
+make test TEST=replay_storm SEED=3 BER=1e-3 RTT=100
+```
+
+`make test` prints one line per test and closes with the pass and fail count.
+A single run (`TEST=`) prints the measurements, every replay and the counters
+read back over APB. CI runs `.ci/run`, which installs the Debian packages the
+build uses and calls `make lint test elab coverage formal mutants`.
+
+The simulator, synthesis, the router and the equivalence checker are reached
+only through `tools/`, whose `README.rst` lists the tools, their versions and
+the step each one runs.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | package, interfaces, units, library blocks, bound checkers, file lists |
+| `dv/` | C reference model, looped testbench, unit testbenches, test lists, coverage and mutant scripts |
+| `formal/` | replay-ordering proof of the retry unit |
+| `model/` | Murphi models of the link protocol and the transmit pipeline |
+| `doc/` | specification, architecture, design review, known issues |
+| `sw/` | C register header |
+| `syn/` | timing constraints |
+| `tools/` | tool adapters and their notes |
