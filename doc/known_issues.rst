@@ -38,6 +38,13 @@ Sign-off steps not run
 Weaknesses
 ----------
 
+* The plan's area budget of roughly 60,000 cells is exceeded: ``make synth``
+  gives 103,261 cells, 25,057 of them registers. Most of the excess is the
+  RDI transmit output FIFO of four whole flits (8,192 flops with their enable
+  and read multiplexers) and the datapath registers of the two CRC
+  pipelines. Synthesis without clock gating keeps an enable multiplexer on
+  every storage flop.
+
 * Counter saturation is not exercised. Reaching it takes 2^32 events, so no
   simulation reaches the saturating branch of the counters (the one line of
   ``ptm_ctrl`` that coverage reports unreached). The same holds for the
