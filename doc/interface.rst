@@ -646,11 +646,35 @@ DLP insertion and the commit point
 The DLP of a flit is chosen at the clock edge that loads its beat 0 into the
 RDI output register, that is, the edge after which beat 0 is first driven on
 ``rdi_lp_data``. At that edge the flit takes the head of the order queue and
-the slot is emptied. This pick is the commit point. A value the
-slot accepts afterwards waits for a later flit. If no slot is waiting, the
-flit carries a NOP DLLP (all zero). A flit carrying an Optimized_Update_FC has
-the DLP flag set. A standard-mode Flit_Marker flit takes nothing. A flit that
-is rewound by Retrain keeps the DLP it took and is not picked again.
+the slot is emptied. This pick is the commit point. If no slot is waiting,
+the flit carries a NOP DLLP (all zero). A flit carrying an
+Optimized_Update_FC has the DLP flag set. A standard-mode Flit_Marker flit
+takes nothing. A flit that is rewound by Retrain keeps the DLP it took and is
+not picked again.
+
+A DLLP whose last beat is sampled on ``fdi_lp_dllp`` at edge L is accepted at
+edge L + 1 and can be taken at any commit point from edge L + 2 on, that is,
+at any commit point after its accept edge. The flit whose commit point is
+edge C therefore carries the following:
+
+* The order queue is formed by the accepts at edges up to C - 1 and the picks
+  at edges before C. Slots join its tail in the order of the accept edges at
+  which they were filled while empty, and a replacement keeps the slot's
+  place.
+* If the queue is empty, the flit carries a NOP DLLP.
+* Otherwise it carries the slot at the head of the queue, with the last value
+  accepted into that slot at an edge up to C - 1.
+
+There is no extra delay for an empty queue. A DLLP accepted at edge A while
+no other slot waits, or while the only waiting slot is picked at edge A, is
+taken by a flit whose commit point is edge A + 1. A DLLP accepted at edge C
+is never taken at C. If the flit committed at C picks the slot that this
+DLLP is for, the flit takes the old value, and the new value fills the
+emptied slot and joins the tail of the queue as a store (counted in
+``CNT_DLLP_TX_IN`` only, not as a replacement). For example, with the queue
+holding slot 3 (value P) alone, a DLLP Q for slot 3 whose last beat is sampled
+at edge 100 and a commit point at edge 101 give P to that flit and leave Q
+waiting at the head, so the next flit takes Q.
 
 Every flit that takes a DLLP is counted in ``CNT_DLLP_TX_SENT``.
 
@@ -668,17 +692,43 @@ The store keeps these rules:
   DLLP's last beat on ``fdi_lp_dllp``. Standard-mode Flit_Marker flits are
   not counted. The rule holds under any ``rdi_pl_trdy`` backpressure.
 
+The header fields of a flit (kind, SEQ, Nak bit and ACK_SEQ) are fixed
+earlier, at the edge that starts the flit (its start edge, see `Flit
+arbitration`_). The commit point comes three edges after the start edge when
+the transmit path is unloaded, and later otherwise. The transmit path is
+unloaded from any cycle in which ``fdi_pl_state_sts`` shows Active, it showed
+Active in the cycle before, and ``rdi_lp_valid`` is low, for as long as
+``fdi_pl_state_sts`` stays Active and ``rdi_pl_trdy`` is high in every cycle.
+The timer rules below that end in a flit use this condition, because only
+then is the start edge known at the ports.
+
 Refresh timer
 ~~~~~~~~~~~~~
 
 The refresh timer covers DLLPs that wait while flits leave that cannot carry
-them (a run of standard-mode Flit_Marker flits). Every slot keeps the time
-since it was filled, and a replacement keeps that time. When the slot at the
-head of the order queue has waited ``REFRESH`` cycles, ``fdi_pl_nio_req``
-rises and stays high until the next pick. Each rise is counted in
-``CNT_NIO_REQ``. The protocol layer answers with an NIO flit, which takes the
-waiting DLLP. After that pick the request rises again at once if the new head
-has also waited ``REFRESH`` cycles.
+them (a run of standard-mode Flit_Marker flits). The protocol layer answers a
+request on ``fdi_pl_nio_req`` with an NIO flit, which takes the waiting
+DLLP. Each rise of ``fdi_pl_nio_req`` is counted in ``CNT_NIO_REQ``.
+
+The timer of a slot starts at the edge F that samples the last beat of the
+DLLP that fills the slot while it is empty. A replacement keeps F. With
+``REFRESH`` = n from 1 to 65535, ``fdi_pl_nio_req`` rises at the later of
+these two edges, as long as the slot is then at the head of the order queue:
+
+* edge F + n + 1,
+* the edge after the commit point that made the slot the head.
+
+It does not rise at an edge that is itself a commit point taking that slot.
+Once high, it stays high until the next commit point that takes a DLLP, at
+which edge it falls, and it is low at the edge after the link state enters
+Reset. For example, with ``REFRESH`` = 64 and an empty queue, a DLLP whose
+last beat is sampled at edge 144 raises the request at edge 209 unless a flit
+takes it first. After a pick the request falls for at least one cycle and
+then rises again at the next edge if the new head has also waited long
+enough, so that each NIO flit answers one rise.
+
+With ``REFRESH`` = 0 the timer is off and ``fdi_pl_nio_req`` stays low. A
+write of 0 at edge W takes a raised request low at edge W + 1.
 
 Flit_Marker on transmit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -743,20 +793,53 @@ Nak scheduling and Nak retry
 
 Scheduling a Nak opens a Nak episode, is counted in ``CNT_RX_NAK_SCHED`` and
 requests a Nak from the transmit side. The request stays until a flit carrying
-it is started. The Nak carries ACK_SEQ = expected - 1. One Nak is sent per
-episode. While the episode is open, further errors schedule nothing. Naks are
-scheduled only in link state Active.
+it is started, and exactly that flit has the Nak bit set. The Nak carries
+ACK_SEQ = expected - 1. While the episode is open, further errors schedule
+nothing. Naks are scheduled only in link state Active.
 
-After the Nak is sent, a Nak retry timer counts while the episode stays open
-and the link is Active. When it reaches ``NAK_RETRY`` the Nak is requested
-again (``CNT_RX_NAK_RETRY``) and the timer restarts when that Nak is sent. The
-episode closes when a payload flit is accepted, when a NOP flit with SEQ =
-expected - 1 arrives, and when the link state leaves Active.
+A received flit is decided at edge B + 2, where B is the edge that samples its
+beat 1 on ``rdi_pl_data``. A flit that schedules a Nak requests it at that
+edge. The episode closes at the decision edge of a payload flit that is
+accepted or of a NOP flit with SEQ = expected - 1, and at the end of the
+first cycle in which the link state is not Active. A Nak requested at edge R is carried by
+the first flit started after R. With the transmit path unloaded (see `DLP
+insertion and the commit point`_) that is the first flit whose commit point
+is at edge R + 4 or later. For example, a CRC-bad flit whose beat 1 is
+sampled at edge 1000 requests a Nak at edge 1002, and on an unloaded path the
+first flit committed at edge 1006 or later carries it.
 
-The receive side counts the Naks it re-sends on its retry timer since the last
-CRC-good flit. When that count reaches ``NAK_RUN`` it asks for a Retrain
-(``CNT_RETRAIN_RX``, ``ERR_RETRAIN``) and clears the count. The count is
-cleared by every CRC-good flit and outside Active.
+The Nak retry timer asks for the Nak again when the far side has not answered
+it. It starts at the start edge T of the flit that carries the episode's Nak,
+the first one or a retried one. With ``NAK_RETRY`` = n from 1 to 65535 the
+Nak is requested again at edge T + n (counted in ``CNT_RX_NAK_RETRY``), if
+the episode is still open at that edge, and the timer starts again from the
+flit that carries the retried Nak. At the ports, when the transmit path is
+unloaded from before the commit point N of the flit carrying the previous Nak
+until the retried Nak is carried, this gives the following rule. The retried
+Nak is carried by the first flit whose commit point is at edge N + n + 1 or
+later, unless the episode closes at an edge up to N + n - 3, that is, unless
+a flit that closes it has its beat 1 sampled at an edge up to N + n - 5. For
+example, with ``NAK_RETRY`` = 300 and the first Nak committed at edge 2040,
+the retried Nak is committed at edge 2341 on an idle link.
+
+With ``NAK_RETRY`` = 0 the timer is off. The Nak is sent once per episode,
+and the episode waits for the flit that closes it or for the link to leave
+Active.
+
+The receive side counts its Nak retry requests since the decision edge of the
+last CRC-good flit of any kind. A request at the same edge as that decision
+counts as the first. The count is also cleared outside Active and by a
+Retrain request of its own. With ``NAK_RUN`` = m from 1 to 255, the request
+that brings the count to m also asks for a Retrain (``CNT_RETRAIN_RX``,
+``ERR_RETRAIN``) and clears the count. Its Nak is still requested. If that
+request is made at edge R, ``rdi_lp_state_req`` shows Retrain from edge R + 1,
+provided ``rdi_pl_state_sts`` reports Active in the cycle before that edge (see
+`Link states`_). On an unloaded path, R = N + n - 3 for the commit point N of
+the flit carrying the previous Nak, so ``rdi_lp_state_req`` changes at edge
+N + n - 2. With ``NAK_RUN`` = 0 neither the Nak retry run nor the transmit Nak
+run (see `Retrain requests`_) asks for a Retrain. The count then stays at 255
+once it gets there. A nonzero ``NAK_RUN`` written later makes the next retry
+request ask for a Retrain if the count it reaches is ``NAK_RUN`` or more.
 
 An ack is owed after an accepted or duplicate flit, and stays owed until a
 flit carrying ACK_SEQ is started. If the two happen in the same cycle the ack
@@ -869,12 +952,49 @@ Timers and thresholds
 ~~~~~~~~~~~~~~~~~~~~~
 
 All periods are in ``clk`` cycles. A written value applies from the next
-cycle, also to a timer that is already running. Software must not program 0
-into a timer or threshold register, and the behavior is then not specified.
-The reset values of ``NAK_RETRY`` and ``REPLAY_TIMEOUT`` exceed the ack loop
-at a 100-cycle round trip (about 125 cycles), with the replay timeout the
-longer. A port-level check of a period allows a tolerance of 8 cycles for the
-pipeline between the port and the timer.
+cycle, also to a timer that is already running. Each register has an exact
+rule in the section named below, counted from the event in the table. The
+reset values of ``NAK_RETRY`` and ``REPLAY_TIMEOUT`` exceed the ack loop at a
+100-cycle round trip (about 125 cycles), with the replay timeout the longer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 25 20 20 18
+
+   * - Register
+     - Meaning
+     - Value 0
+     - Started by
+     - Exact rule
+   * - ``ACK_DELAY``
+     - Cycles an owed ack waits before a NOP flit is due
+     - A NOP flit is due as soon as an ack is owed
+     - The ack becoming owed, or a flit start while it stays owed
+     - `Flit arbitration`_
+   * - ``NAK_RETRY``
+     - Period of the receive-side Nak retry
+     - No Nak retry
+     - The start edge of the flit carrying the Nak
+     - `Nak scheduling and Nak retry`_
+   * - ``REPLAY_TIMEOUT``
+     - Cycles without a retirement before a replay from ``acked`` + 1
+     - No timeout replay
+     - A retirement, a replay start, or the first unacked flit in Active
+     - `Replay timer`_
+   * - ``REFRESH``
+     - Wait of the head DLLP before ``fdi_pl_nio_req`` rises
+     - No NIO request
+     - The last beat of the DLLP that fills the slot
+     - `Refresh timer`_
+   * - ``NAK_RUN``
+     - Length of the transmit Nak run and of the receive Nak retry run that
+       request a Retrain
+     - No Retrain request from either run
+     - A Nak that replays or a replay timeout (transmit), a Nak retry request
+       (receive)
+     - `Retrain requests`_, `Nak scheduling and Nak retry`_
+
+Values from 1 up behave exactly as the rules state, with no tolerance.
 
 
 Bad input
@@ -1189,20 +1309,52 @@ the cycle after they change.
    * - 31
      - valid
      - An error has been logged.
+   * - 21
+     - rx_run
+     - For class 8, set when the Retrain request came from the receive Nak
+       retry run alone. Zero otherwise.
    * - 20:16
      - class
      - Error class number.
    * - 15:8
      - log_seq
-     - For classes 0 to 4, the received SEQ (as received, even for a
-       CRC-bad flit). For classes 5 and 6, the received ACK_SEQ. Zero for
-       classes 9 to 19. Not specified for classes 7 and 8.
+     - A sequence number, by class as below.
    * - 7:0
      - log_ref
-     - For classes 0 to 4, the expected sequence. For classes 5 and 6,
-       ``acked`` at the time. Zero for classes 9 to 19. Not specified for
-       classes 7 and 8.
+     - A reference sequence number, by class as below.
 
+The sequence fields hold these values, taken in the cycle in which the error
+fires, before that cycle's changes unless the table says otherwise:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Class
+     - log_seq
+     - log_ref
+   * - 0 to 4 (received flit)
+     - SEQ of the flit as received, even for a CRC-bad flit
+     - Expected sequence
+   * - 5, 6 (received ack or Nak)
+     - ACK_SEQ as received
+     - ``acked``
+   * - 7 (replay timeout)
+     - ``acked`` + 1, the first flit replayed
+     - ``next`` - 1, the last flit replayed
+   * - 8, transmit Nak run (rx_run 0)
+     - ``acked`` + 1 after the retirement by the Nak that reached
+       ``NAK_RUN``, the first flit it replays
+     - ``next`` - 1
+   * - 8, receive Nak retry run (rx_run 1)
+     - Expected sequence - 1, the ACK_SEQ of the retried Nak
+     - Expected sequence
+   * - 9 to 19
+     - 0
+     - 0
+
+A transmit Nak run that ends with a replay timeout or with a Nak for a
+retired sequence also fires class 7 or 6, which is then the one logged.
 When several classes fire in one cycle, the lowest class number is logged.
 
 Counters
@@ -1489,7 +1641,7 @@ Requests that meet
      - Replay first, then the new flit, then the NOP flit.
    * - Retrain requests from the Nak run and the Nak retry run
      - One Retrain request. Both counters count, ``ERR_RETRAIN`` is set once
-       and a log entry takes the Nak run's fields.
+       and a log entry takes the Nak run's fields with rx_run clear.
    * - A Retrain request and the link leaving Active
      - The request is dropped.
    * - Reset or LinkError from the physical layer, or link enable cleared,
