@@ -48,6 +48,7 @@
 #define PTM_ERR_LOG_SEQ_MASK         (0xFFu << PTM_ERR_LOG_SEQ_SHIFT)
 #define PTM_ERR_LOG_CLASS_SHIFT      16
 #define PTM_ERR_LOG_CLASS_MASK       (0x1Fu << PTM_ERR_LOG_CLASS_SHIFT)
+#define PTM_ERR_LOG_RX_RUN           (1u << 21)
 #define PTM_ERR_LOG_VALID            (1u << 31)
 
 /* timer and threshold fields, with their reset values */

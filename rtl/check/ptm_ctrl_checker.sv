@@ -28,6 +28,8 @@ module ptm_ctrl_checker
     input logic [ERR_NUM-1:0] irq_enable,
     input logic               irq,
     input logic               log_valid,
+    input logic [        4:0] log_class,
+    input logic               log_rx_run,
     input logic [  CNT_W-1:0] counter   [CNT_NUM]
 );
 
@@ -201,6 +203,10 @@ module ptm_ctrl_checker
     else $error("ERR_STATUS bit %0d cleared without a write", i);
   end
 
+  rx_run_only_for_retrain :
+  assert property (log_rx_run |-> log_valid && (log_class == 5'(ERR_RETRAIN)))
+  else $error("ERR_LOG rx_run set for class %0d", log_class);
+
   log_cleared_by_write :
   assert property ($fell(log_valid) |-> $past(write_access && (paddr == REG_ERR_LOG)))
   else $error("ERR_LOG cleared without a write");
@@ -243,5 +249,7 @@ bind ptm_ctrl ptm_ctrl_checker u_ctrl_checker (
     .irq_enable      (irq_enable),
     .irq             (irq),
     .log_valid       (log_valid),
+    .log_class       (log_class),
+    .log_rx_run      (log_rx_run),
     .counter         (counter)
 );

@@ -25,7 +25,9 @@ module ptm_dllp_tx_checker
     input logic [DLLP_BITS-1:0] head_dllp,
     input logic                 head_ofc,
 
-    input logic nio_req
+    input logic               nio_req,
+    input logic [TIMER_W-1:0] head_age,
+    input logic [TIMER_W-1:0] refresh
 );
 
   logic                 pop;
@@ -139,8 +141,22 @@ module ptm_dllp_tx_checker
 
   // refresh request
   a_nio_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) nio_req && !pop && !flush |=> nio_req)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nio_req && !pop && !flush && (refresh != '0) |=> nio_req)
   else $error("nio request dropped before a DLLP was picked");
+
+  a_nio_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) !nio_req ##1 nio_req |-> $past(
+      head_avail && !pop && (refresh != '0) && (head_age >= refresh)
+  ))
+  else $error("nio request raised before the head had waited REFRESH cycles");
+
+  a_nio_off_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) refresh == '0 |=> !nio_req)
+  else $error("nio request high with REFRESH 0");
+
+  c_nio_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) !nio_req ##1 nio_req);
 
 endmodule
 
@@ -164,5 +180,7 @@ bind ptm_dllp_tx ptm_dllp_tx_checker u_checker (
     .head_slot     (head_slot),
     .head_dllp     (pick.dllp),
     .head_ofc      (pick.ofc),
-    .nio_req       (nio_req)
+    .nio_req       (nio_req),
+    .head_age      (slot_age[head_slot]),
+    .refresh       (ctrl.cfg.refresh)
 );

@@ -2,27 +2,31 @@
 module ptm_rdi_rx_checker
   import ptm_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input ptm_link_e              state,
-    input logic                   out_valid,
-    input logic                   out_beat,
-    input logic      [BEAT_W-1:0] out_data,
-    input logic                   out_deliver,
-    input logic                   rx_valid,
-    input logic      [ SEQ_W-1:0] ack_seq,
-    input logic                   ack_owed,
-    input logic                   ack_sent,
-    input logic                   nak_req,
-    input logic                   nak_pending,
-    input logic      [ SEQ_W-1:0] expected,
-    input logic                   check_valid,
-    input logic                   accept,
-    input logic                   duplicate,
-    input logic                   schedule,
-    input logic                   episode_end,
-    input logic                   resend,
-    input logic                   partial_drop
+    input logic                    clk,
+    input logic                    rst_n,
+    input ptm_link_e               state,
+    input logic                    out_valid,
+    input logic                    out_beat,
+    input logic      [ BEAT_W-1:0] out_data,
+    input logic                    out_deliver,
+    input logic                    rx_valid,
+    input logic      [  SEQ_W-1:0] ack_seq,
+    input logic                    ack_owed,
+    input logic                    ack_sent,
+    input logic                    nak_req,
+    input logic                    nak_pending,
+    input logic      [  SEQ_W-1:0] expected,
+    input logic                    check_valid,
+    input logic                    accept,
+    input logic                    duplicate,
+    input logic                    schedule,
+    input logic                    episode_end,
+    input logic                    resend,
+    input logic                    retrain,
+    input logic                    nak_sent,
+    input logic      [TIMER_W-1:0] nak_retry,
+    input logic      [        7:0] nak_run,
+    input logic                    partial_drop
 );
 
   logic              flush;
@@ -135,6 +139,33 @@ module ptm_rdi_rx_checker
   assert property (@(posedge clk) disable iff (!rst_n) resend |-> nak_pending && !nak_req)
   else $error("rdi_rx: Nak retry outside an open episode");
 
+  // Nak retry timer, counted here from the start of the flit that carried the Nak
+  logic [TIMER_W:0] since_sent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !active) since_sent_q <= '0;
+    else if (nak_sent && nak_req) since_sent_q <= (TIMER_W + 1)'(1);
+    else if (since_sent_q != '0 && !since_sent_q[TIMER_W]) since_sent_q <= since_sent_q + 1'b1;
+  end
+
+  resend_after_period :
+  assert property (@(posedge clk) disable iff (!rst_n) resend |->
+      since_sent_q != '0 && since_sent_q >= (TIMER_W + 1)'(nak_retry))
+  else
+    $error("rdi_rx: Nak requested again after %0d cycles, NAK_RETRY %0d", since_sent_q, nak_retry);
+
+  no_resend_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) nak_retry == '0 |-> !resend)
+  else $error("rdi_rx: Nak retry with NAK_RETRY 0");
+
+  no_retrain_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) nak_run == '0 |-> !retrain)
+  else $error("rdi_rx: retrain request with NAK_RUN 0");
+
+  retrain_with_resend :
+  assert property (@(posedge clk) disable iff (!rst_n) retrain |-> resend)
+  else $error("rdi_rx: retrain request without a Nak retry");
+
   // cases worth reaching
   cover_partial_drop :
   cover property (@(posedge clk) disable iff (!rst_n) partial_drop);
@@ -144,6 +175,9 @@ module ptm_rdi_rx_checker
 
   cover_decision_in_retrain :
   cover property (@(posedge clk) disable iff (!rst_n) check_valid && state == LINK_RETRAIN);
+
+  cover_retrain_rx :
+  cover property (@(posedge clk) disable iff (!rst_n) retrain);
 
   cover_episode_closed_by_nop :
   cover property (@(posedge clk) disable iff (!rst_n) episode_end && !accept);
@@ -171,5 +205,9 @@ bind ptm_rdi_rx ptm_rdi_rx_checker u_rdi_rx_checker (
     .schedule    (schedule),
     .episode_end (episode_end),
     .resend      (resend),
+    .retrain     (retrain),
+    .nak_sent    (ack.nak_sent),
+    .nak_retry   (ctrl.cfg.nak_retry),
+    .nak_run     (ctrl.cfg.nak_run),
     .partial_drop(partial_drop)
 );

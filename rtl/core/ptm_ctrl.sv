@@ -49,6 +49,7 @@ module ptm_ctrl
   localparam int LOG_REF_LSB = 0;
   localparam int LOG_SEQ_LSB = 8;
   localparam int LOG_CLASS_LSB = 16;
+  localparam int LOG_RX_RUN_BIT = 21;
   localparam int LOG_VALID_BIT = 31;
 
   ptm_link_e pl_state;
@@ -252,8 +253,13 @@ module ptm_ctrl
 
   // error classes and their log fields
   logic [ERR_NUM-1:0] err_fire;
-  logic [  SEQ_W-1:0] err_seq  [ERR_NUM];
-  logic [  SEQ_W-1:0] err_ref  [ERR_NUM];
+  logic [  SEQ_W-1:0] err_seq     [ERR_NUM];
+  logic [  SEQ_W-1:0] err_ref     [ERR_NUM];
+  logic [  SEQ_W-1:0] rx_run_seq;
+  logic               rx_run_only;
+
+  assign rx_run_seq  = ev.rdi_rx.log_ref - SEQ_W'(1);
+  assign rx_run_only = ev.rdi_rx.retrain_req && !ev.retry.retrain_req;
 
   always_comb begin
     err_fire = '0;
@@ -278,9 +284,10 @@ module ptm_ctrl
       err_ref[c] = ev.retry.log_ref;
     end
 
-    // both units can ask for a retrain in one cycle, the retry unit is logged then
+    // Both units can ask for a retrain in one cycle, and the retry unit is logged then. The
+    // receive run logs expected - 1 and expected, both from the expected sequence it reports.
     err_fire[ERR_RETRAIN] = ev.retry.retrain_req || ev.rdi_rx.retrain_req;
-    err_seq[ERR_RETRAIN] = ev.retry.retrain_req ? ev.retry.log_seq : ev.rdi_rx.log_seq;
+    err_seq[ERR_RETRAIN] = ev.retry.retrain_req ? ev.retry.log_seq : rx_run_seq;
     err_ref[ERR_RETRAIN] = ev.retry.retrain_req ? ev.retry.log_ref : ev.rdi_rx.log_ref;
 
     err_fire[ERR_DLLP_TX_UNCLASSIFIED] = ev.dllp_tx.drop_unclassified;
@@ -302,6 +309,7 @@ module ptm_ctrl
   logic [ERR_CLASS_W-1:0] first_class;
   logic [      SEQ_W-1:0] first_seq;
   logic [      SEQ_W-1:0] first_ref;
+  logic                   first_rx_run;
 
   always_comb begin
     first_class = '0;
@@ -316,6 +324,9 @@ module ptm_ctrl
     end
   end
 
+  // the retrain source only counts when no lower class fires with it
+  assign first_rx_run = rx_run_only && (err_fire[ERR_RETRAIN-1:0] == '0);
+
   // sticky status, first-error log and interrupt
   logic [    ERR_NUM-1:0] err_status;
   logic [    ERR_NUM-1:0] err_clear;
@@ -324,6 +335,7 @@ module ptm_ctrl
   logic [ERR_CLASS_W-1:0] log_class;
   logic [      SEQ_W-1:0] log_seq;
   logic [      SEQ_W-1:0] log_ref;
+  logic                   log_rx_run;
 
   assign err_clear = (write_access && paddr == REG_ERR_STATUS) ? ERR_NUM'(pwdata & byte_mask) : '0;
   assign log_write = write_access && (paddr == REG_ERR_LOG);
@@ -339,20 +351,23 @@ module ptm_ctrl
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      log_valid <= 1'b0;
-      log_class <= '0;
-      log_seq   <= '0;
-      log_ref   <= '0;
+      log_valid  <= 1'b0;
+      log_class  <= '0;
+      log_seq    <= '0;
+      log_ref    <= '0;
+      log_rx_run <= 1'b0;
     end else if ((|err_fire) && (!log_valid || log_write)) begin
-      log_valid <= 1'b1;
-      log_class <= first_class;
-      log_seq   <= first_seq;
-      log_ref   <= first_ref;
+      log_valid  <= 1'b1;
+      log_class  <= first_class;
+      log_seq    <= first_seq;
+      log_ref    <= first_ref;
+      log_rx_run <= first_rx_run;
     end else if (log_write) begin
-      log_valid <= 1'b0;
-      log_class <= '0;
-      log_seq   <= '0;
-      log_ref   <= '0;
+      log_valid  <= 1'b0;
+      log_class  <= '0;
+      log_seq    <= '0;
+      log_ref    <= '0;
+      log_rx_run <= 1'b0;
     end
   end
 
@@ -428,6 +443,7 @@ module ptm_ctrl
   always_comb begin
     log_word = '0;
     log_word[LOG_VALID_BIT] = log_valid;
+    log_word[LOG_RX_RUN_BIT] = log_rx_run;
     log_word[LOG_CLASS_LSB+:ERR_CLASS_W] = log_class;
     log_word[LOG_SEQ_LSB+:SEQ_W] = log_seq;
     log_word[LOG_REF_LSB+:SEQ_W] = log_ref;

@@ -55,6 +55,7 @@ module ptm_dllp_tx
   logic                             pop;
 
   logic            [   TIMER_W-1:0] slot_age          [SLOTS];
+  logic                             refresh_on;
   logic                             head_expired;
   logic                             nio_req;
   logic                             nio_req_next;
@@ -147,8 +148,10 @@ module ptm_dllp_tx
   end
 
   // refresh request
+  // REFRESH of 0 turns the request off, also one already raised.
+  assign refresh_on   = ctrl.cfg.refresh != '0;
   assign head_expired = head_avail && (slot_age[head_slot] >= ctrl.cfg.refresh);
-  assign nio_req_next = !pop && (nio_req || head_expired);
+  assign nio_req_next = refresh_on && !pop && (nio_req || head_expired);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) nio_req <= 1'b0;

@@ -217,17 +217,24 @@ module ptm_rdi_rx
 
   logic               timer_run_q;
   logic [TIMER_W-1:0] timer_q;
+  logic               retry_on;
+  logic               run_on;
   logic               resend;
   logic [  RUN_W-1:0] run_next_q;
   logic [  RUN_W-1:0] run_count;
   logic               retrain;
 
-  assign resend = timer_run_q && timer_q >= ctrl.cfg.nak_retry && nak_pending_q && !nak_req_q &&
-      !episode_end && active;
+  // NAK_RETRY and NAK_RUN of 0 switch the retry and the run off. Both ORs come from register flops
+  // and run beside the compares.
+  assign retry_on = ctrl.cfg.nak_retry != '0;
+  assign run_on = ctrl.cfg.nak_run != '0;
+
+  assign resend = retry_on && timer_run_q && timer_q >= ctrl.cfg.nak_retry && nak_pending_q &&
+      !nak_req_q && !episode_end && active;
   // The run register holds the count the next re-sent Nak reaches, which keeps an adder out of the
   // threshold compare.
   assign run_count = good ? RUN_W'(1) : run_next_q;
-  assign retrain = resend && run_count >= ctrl.cfg.nak_run;
+  assign retrain = resend && run_on && run_count >= ctrl.cfg.nak_run;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !active) begin
@@ -255,8 +262,12 @@ module ptm_rdi_rx
         timer_q <= timer_q + TIMER_W'(1);
       end
 
-      if (resend && !retrain) run_next_q <= run_count + RUN_W'(1);
-      else if (resend || good) run_next_q <= RUN_W'(1);
+      // The count stops at its top while the run is off, so it never wraps back to a low value.
+      if (resend && !retrain) begin
+        if (run_count != '1) run_next_q <= run_count + RUN_W'(1);
+      end else if (resend || good) begin
+        run_next_q <= RUN_W'(1);
+      end
     end
   end
 
