@@ -302,8 +302,40 @@ pick takes the old value and the accept sees an empty slot, so the new value
 joins the tail. A slot therefore never sends a value older than one it has
 accepted, and a valid slot is always queued.
 
-Each slot also keeps the time since it was filled. When the head has waited
-``REFRESH`` cycles, ``fdi_pl_nio_req`` rises until the next pick.
+Each slot also keeps its age, the number of cycles since it was filled. The
+age reads 1 in the first cycle after the write, and a replacement keeps it.
+``nio_req`` is set when the head's age has reached ``REFRESH`` and no pick
+happens in that cycle, and it stays set until the next pick. ``REFRESH`` = 0
+clears it and keeps it clear. The compare is against the head's own age, so
+a new head whose age is already past the period raises the request in the
+cycle after the pick that moved it up, which makes a one-cycle gap between
+two requests.
+
+The unit testbench sees these rules at the unit's ports, with edge numbers as
+in the interface specification:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event
+     - Timing at the ``ptm_dllp_tx`` ports
+   * - Last beat on ``fdi_lp_dllp`` sampled at edge L
+     - Checked and classified in the cycle that ends with edge L + 1, and
+       written into its slot at that edge (the accept edge). With nothing
+       older waiting, ``pick.avail`` and ``pick.dllp`` show it from edge
+       L + 1, so a ``pick.pick`` in the cycle that ends with edge L + 2 takes
+       it.
+   * - ``pick.pick`` in the cycle that ends with edge C
+     - Takes the head as formed by the accepts at edges up to C - 1. An
+       accept at edge C for the picked slot writes the slot after the pick
+       and queues it at the tail.
+   * - ``fdi_pl_nio_req``
+     - Rises at the later of edge F + ``REFRESH`` + 1 (F samples the last
+       beat of the DLLP that filled the head slot) and the edge after the
+       pick that made the slot the head, unless a pick takes the slot at that
+       edge. Falls at the edge that ends a cycle with ``pick.pick`` and
+       ``pick.avail``. Low from the edge after a cycle with ``REFRESH`` = 0.
 
 
 Receive path
@@ -359,6 +391,35 @@ again and counts toward the receive-side run. That run clears on every
 CRC-good flit and asks for a Retrain when it reaches ``NAK_RUN``. Nak state,
 the timer and the run are all cleared while the link is not Active.
 
+The retry timer starts from ``ack.nak_sent``, which the retry unit raises in
+the cycle it starts the flit with the Nak. We cannot see when that flit
+reaches the RDI output register, so the interface rule for the ports holds
+only while the transmit path is unloaded, and then the commit point is three
+edges after the start. The register reads 1 in the first cycle after the
+start edge T and the compare with ``NAK_RETRY`` is a plain ``>=``, so the
+expiry falls in the cycle that ends with edge T + ``NAK_RETRY``. A value of 0
+turns the retry off through a separate OR of the register bits, and
+``NAK_RUN`` = 0 turns the run off the same way. The run register keeps the
+count the next retry will reach and stops at 255 while the run is off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event
+     - Timing at the ``ptm_rdi_rx`` ports
+   * - Beat 1 of a flit sampled on ``rdi_pl_data`` at edge B
+     - Decided in the cycle that ends with edge B + 2. A Nak it schedules
+       raises ``ack.nak_req`` at that edge, and an accept or a NOP flit with
+       SEQ = expected - 1 clears the Nak state at that edge.
+   * - ``ack.nak_sent`` in the cycle that ends with edge T
+     - ``ack.nak_req`` falls at T. With ``NAK_RETRY`` = n it rises again at
+       edge T + n if the episode is still open in that cycle.
+   * - Retry at edge T + n that brings the run to ``NAK_RUN``
+     - ``ev.rdi_rx.retrain_req`` is high in the cycle after edge T + n, and
+       the control unit shows Retrain on ``rdi_lp_state_req`` from edge
+       T + n + 1.
+
 DLP receive
 ~~~~~~~~~~~
 
@@ -379,6 +440,16 @@ registered in the setup phase, so the read mux has a whole cycle and
 (some flush counts add more than one) and saturates. A clear in the same cycle
 loads the event count instead of zero. The error log takes the lowest class
 that fires in a cycle, with the log fields of the unit that raised it.
+
+The event records carry two sequence fields per unit. RDI receive gives the
+received SEQ of the flit it decided and the expected sequence of every cycle,
+and the retry unit gives either the received ACK_SEQ with ``acked`` or
+``acked`` + 1 with ``next`` - 1. For a Retrain from the receive run the log
+is built here from the expected sequence alone (expected - 1, expected), and
+bit 21 of ``ERR_LOG`` records that source. It is set only when class 8 is the
+lowest class of its cycle and the retry unit did not ask for a Retrain in
+the same cycle. A retrain event reaches ``rdi_lp_state_req`` at the edge
+after the cycle in which the event record shows it.
 
 
 Budgets

@@ -95,6 +95,18 @@ Weaknesses
   platform's macro views do not say whether the read data holds through idle
   cycles. Our simulation model of the macro holds it, and no write reaches
   the bank in between.
-* The specification leaves open what timers and thresholds programmed to 0
-  do, and which sequence numbers ``ERR_LOG`` holds for the replay-timeout
-  and retrain classes.
+* The retry unit does not yet follow the specification in three points.
+  With ``NAK_RUN`` = 0 its Nak run requests a Retrain at every step (seen in
+  a probe run of the ``timers`` sequence with ``NAK_RUN`` = 0). For class 7
+  it logs the received ACK_SEQ and ``acked`` instead of ``acked`` + 1 and
+  ``next`` - 1 when a flit with ack fields arrives in the timeout cycle. For
+  class 8 from the Nak run it logs the Nak's ACK_SEQ and the ``acked`` before
+  the retirement instead of ``acked`` + 1 after it and ``next`` - 1. The
+  fields of classes 0 to 6, the receive-side zero values and the receive
+  Retrain log follow the specification.
+* The Nak retry timer starts at the start of the flit that carries the Nak,
+  not at its commit point, because RDI receive cannot see the RDI output
+  register. The port rule for ``NAK_RETRY`` therefore holds only while the
+  transmit path is unloaded. Under ``rdi_pl_trdy`` backpressure, or with a
+  backlog in the output buffer, the retried Nak can leave earlier after the
+  previous one than ``NAK_RETRY`` + 1 cycles.
