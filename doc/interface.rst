@@ -801,19 +801,19 @@ A received flit is decided at edge B + 2, where B is the edge that samples its
 beat 1 on ``rdi_pl_data``. A flit that schedules a Nak requests it at that
 edge. The episode closes at the decision edge of a payload flit that is
 accepted or of a NOP flit with SEQ = expected - 1, and at the end of the
-first cycle in which the link state is not Active. A Nak requested at edge R is carried by
-the first flit started after R. With the transmit path unloaded (see `DLP
-insertion and the commit point`_) that is the first flit whose commit point
-is at edge R + 4 or later. For example, a CRC-bad flit whose beat 1 is
+first cycle in which the link state is not Active. A Nak requested at edge R
+is carried by the first flit started after R. With the transmit path
+unloaded (see `DLP insertion and the commit point`_) that is the first flit
+whose commit point is at edge R + 4 or later. For example, a CRC-bad flit whose beat 1 is
 sampled at edge 1000 requests a Nak at edge 1002, and on an unloaded path the
 first flit committed at edge 1006 or later carries it.
 
 The Nak retry timer asks for the Nak again when the far side has not answered
 it. It starts at the start edge T of the flit that carries the episode's Nak,
 the first one or a retried one. With ``NAK_RETRY`` = n from 1 to 65535 the
-Nak is requested again at edge T + n (counted in ``CNT_RX_NAK_RETRY``), if
-the episode is still open at that edge, and the timer starts again from the
-flit that carries the retried Nak. At the ports, when the transmit path is
+Nak is requested again at edge T + n (counted in ``CNT_RX_NAK_RETRY``),
+unless the episode has closed at that edge or before, and the timer starts
+again from the flit that carries the retried Nak. At the ports, when the transmit path is
 unloaded from before the commit point N of the flit carrying the previous Nak
 until the retried Nak is carried, this gives the following rule. The retried
 Nak is carried by the first flit whose commit point is at edge N + n + 1 or
