@@ -7,9 +7,6 @@ module ptm_dllp_tx_tb
 
   localparam int BEATS = DLLP_BITS / DLLP_W;
 
-  // nio_req may rise this many cycles either side of the refresh period
-  localparam int REFRESH_SLACK = 8;
-
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -77,11 +74,14 @@ module ptm_dllp_tx_tb
   // Reference model
   //--------------------------------------------------------------------------
 
+  // The model steps at every rising edge. Edge e is the edge at which `cycle` reads e, and a step
+  // sees the values of the cycle that ends at e, which the unit samples at e.
+
   typedef struct {
     logic        valid;
     logic [31:0] value;
     logic        ofc;
-    longint      filled_at;
+    longint      fill_edge;
   } slot_t;
 
   typedef struct {
@@ -96,34 +96,39 @@ module ptm_dllp_tx_tb
     int nio_req;
   } counts_t;
 
-  typedef struct {
-    logic [31:0] value;
-    logic        ofc;
-    longint      accepted_at;
-  } accepted_t;
-
   bit trace;
 
   slot_t slots[SLOTS];
   int order[$];
+  logic model_nio;
   counts_t expected;
   counts_t seen;
 
+  // deserializer, and the DLLP between its last beat and its accept edge
   int beat_count;
   logic [31:0] partial_value;
   logic partial_ofc;
   logic partial_ofc_changed;
-  logic delayed_valid;
-  logic [31:0] delayed_value;
-  logic delayed_ofc;
-  logic delayed_ofc_changed;
+  logic pending_valid;
+  logic [31:0] pending_value;
+  logic pending_ofc;
+  logic pending_ofc_changed;
+  longint pending_last_edge;
 
-  accepted_t history[SLOTS][$];
   longint picked_total;
   int same_cycle_meets;
 
-  logic nio_seen;
-  int nio_rises;
+  // port events by edge number, for the directed tests
+  longint last_beat_edge[logic [31:0]];
+  longint taken_edge[logic [31:0]];
+  logic [31:0] taken_value[longint];
+  longint rise_edges[$];
+  longint fall_edges[$];
+  longint refresh_edge;
+  longint reset_edge;
+  logic port_nio_before;
+  logic [TIMER_W-1:0] refresh_before;
+  ptm_link_e state_before;
 
   function automatic void flush_model();
     foreach (slots[s]) slots[s].valid = 1'b0;
@@ -132,7 +137,8 @@ module ptm_dllp_tx_tb
     partial_value = '0;
     partial_ofc = 1'b0;
     partial_ofc_changed = 1'b0;
-    delayed_valid = 1'b0;
+    pending_valid = 1'b0;
+    model_nio = 1'b0;
   endfunction
 
   function automatic ptm_cls_result_t classify(input logic [7:0] byte0, input logic ofc,
@@ -156,9 +162,11 @@ module ptm_dllp_tx_tb
     $error("cycle %0d: %s", cycle, message);
   endtask
 
-  // Slot and queue update for one accepted DLLP
+  // Checks and slot update for one DLLP at its accept edge. A slot picked at this edge is empty
+  // by now, so the DLLP is stored and starts a new timer.
   task automatic accept(input logic [31:0] value, input logic ofc, input logic ofc_changed,
-                        input ptm_cls_row_t [CLS_ROWS-1:0] rows, input int picked_slot);
+                        input longint last_edge, input ptm_cls_row_t [CLS_ROWS-1:0] rows,
+                        input int picked_slot);
     ptm_cls_result_t result;
     int slot;
     expected.dllp_in++;
@@ -193,52 +201,32 @@ module ptm_dllp_tx_tb
       slots[slot].valid = 1'b1;
       slots[slot].value = value;
       slots[slot].ofc = ofc;
-      slots[slot].filled_at = cycle;
+      slots[slot].fill_edge = last_edge;
       order.push_back(slot);
     end
-    history[slot].push_back('{value: value, ofc: ofc, accepted_at: cycle});
   endtask
 
-  // A pick must return the newest value its slot accepted before the pick cycle.
-  task automatic check_fresh(input int slot, input logic [31:0] value, input logic ofc);
-    int newest;
-    newest = -1;
-    for (int i = 0; i < history[slot].size(); i++)
-      if (history[slot][i].accepted_at < cycle) newest = i;
-    if (newest < 0) fail($sformatf("pick from slot %0d, which accepted nothing", slot));
-    else if (history[slot][newest].value !== value || history[slot][newest].ofc !== ofc)
-      fail($sformatf(
-           "slot %0d sent %h, but accepted %h at cycle %0d before this pick",
-           slot,
-           value,
-           history[slot][newest].value,
-           history[slot][newest].accepted_at
-           ));
-    picked_total++;
-  endtask
+  // One edge: compare the outputs of the cycle that ends here, then apply in order the pick, the
+  // refresh request, the accept of the DLLP whose last beat came at the edge before, and this
+  // edge's beat.
+  task automatic model_edge(input logic reset_low, input ptm_link_e state, input logic in_valid,
+                            input logic [DLLP_W-1:0] in_data, input logic in_ofc,
+                            input logic pick_in, input logic [TIMER_W-1:0] refresh,
+                            input ptm_cls_row_t [CLS_ROWS-1:0] rows);
+    logic waiting;
+    logic commit;
+    logic nio_next;
+    int head;
 
-  // Model step for one cycle, from the values the DUT saw in it. A DLLP whose last beat is in
-  // cycle c is classified in c + 1 and accepted at the edge that ends c + 1, after a pick in c + 1.
-  task automatic model_cycle(input ptm_link_e state, input logic in_valid,
-                             input logic [DLLP_W-1:0] in_data, input logic in_ofc,
-                             input logic picked, input ptm_cls_row_t [CLS_ROWS-1:0] rows);
-    logic avail_model;
-    logic took;
-    int   head;
+    waiting = order.size() != 0;
+    head = waiting ? order[0] : -1;
 
-    if (state == LINK_RESET) begin
-      flush_model();
-      return;
-    end
-
-    // pick port against the model
-    avail_model = order.size() != 0;
-    head = avail_model ? order[0] : -1;
-    took = 1'b0;
-    if (pick.avail !== avail_model) begin
-      fail($sformatf("avail %b, model %b", pick.avail, avail_model));
-    end else if (avail_model) begin
-      if (pick.dllp !== slots[head].value || pick.ofc !== slots[head].ofc)
+    // the pick port is only read outside Reset
+    if (nio_req !== model_nio) fail($sformatf("nio_req %b, model %b", nio_req, model_nio));
+    if (!reset_low && state != LINK_RESET) begin
+      if (pick.avail !== waiting) begin
+        fail($sformatf("avail %b, model %b", pick.avail, waiting));
+      end else if (waiting && (pick.dllp !== slots[head].value || pick.ofc !== slots[head].ofc)) begin
         fail($sformatf(
              "head %h ofc %b, model slot %0d %h ofc %b",
              pick.dllp,
@@ -247,23 +235,36 @@ module ptm_dllp_tx_tb
              slots[head].value,
              slots[head].ofc
              ));
-      took = picked;
+      end
     end
 
-    // pick commits first, so an accept of the same slot finds it empty
-    if (took) begin
-      check_fresh(head, slots[head].value, slots[head].ofc);
+    if (reset_low || state == LINK_RESET) begin
+      flush_model();
+      return;
+    end
+
+    commit = pick_in && waiting;
+
+    // refresh request from the queue as it stands before this edge
+    if (refresh == '0) nio_next = 1'b0;
+    else if (model_nio) nio_next = !commit;
+    else nio_next = waiting && !commit && cycle > slots[head].fill_edge + refresh;
+    if (nio_next && !model_nio) expected.nio_req++;
+    model_nio = nio_next;
+
+    if (commit) begin
       slots[head].valid = 1'b0;
       void'(order.pop_front());
       expected.dllp_sent++;
+      picked_total++;
     end
 
-    if (delayed_valid) begin
-      accept(delayed_value, delayed_ofc, delayed_ofc_changed, rows, took ? head : -1);
-      delayed_valid = 1'b0;
+    if (pending_valid) begin
+      accept(pending_value, pending_ofc, pending_ofc_changed, pending_last_edge, rows,
+             commit ? head : -1);
+      pending_valid = 1'b0;
     end
 
-    // deserializer
     if (in_valid) begin
       if (beat_count == 0) begin
         partial_value = '0;
@@ -276,50 +277,59 @@ module ptm_dllp_tx_tb
       beat_count++;
       if (beat_count == BEATS) begin
         beat_count = 0;
-        delayed_valid = 1'b1;
-        delayed_value = partial_value;
-        delayed_ofc = partial_ofc;
-        delayed_ofc_changed = partial_ofc_changed;
+        pending_valid = 1'b1;
+        pending_value = partial_value;
+        pending_ofc = partial_ofc;
+        pending_ofc_changed = partial_ofc_changed;
+        pending_last_edge = cycle;
+        last_beat_edge[partial_value] = cycle;
       end
     end
   endtask
 
-  // nio_req rises when the head slot has waited REFRESH cycles since it was filled, and stays
-  // up until the next pick.
-  longint nio_pick_at;
-  longint last_pick;
-
   function automatic longint head_waited();
-    return order.size() == 0 ? 0 : cycle - slots[order[0]].filled_at;
+    return order.size() == 0 ? 0 : cycle - slots[order[0]].fill_edge;
   endfunction
 
-  task automatic check_nio(input logic seen_now, input logic pick_took);
-    if (seen_now && !nio_seen) begin
-      nio_rises++;
-      nio_pick_at = -1;
-      if (head_waited() + REFRESH_SLACK < refresh_period)
-        fail($sformatf(
-             "nio_req rose with the head waiting %0d cycles, REFRESH %0d",
-             head_waited(),
-             refresh_period
-             ));
+  // Port events as edges: a change seen first at edge e happened at edge e - 1.
+  task automatic log_ports();
+    if (pick.pick && pick.avail) begin
+      taken_edge[pick.dllp] = cycle;
+      taken_value[cycle] = pick.dllp;
     end
-    if (seen_now && nio_seen && nio_pick_at >= 0 && cycle >= nio_pick_at + 2
-        && head_waited() + REFRESH_SLACK < refresh_period)
-      fail("nio_req stays up after a pick");
-    if (seen_now && pick_took && nio_pick_at < 0) nio_pick_at = cycle;
-    if (pick_took) last_pick = cycle;
-    if (!seen_now && head_waited() > refresh_period + REFRESH_SLACK && cycle > last_pick + 2)
-      fail($sformatf(
-           "no nio_req with the head waiting %0d cycles, REFRESH %0d", head_waited(), refresh_period
-           ));
-    nio_seen = seen_now;
+    if (nio_req && !port_nio_before) rise_edges.push_back(cycle - 1);
+    if (!nio_req && port_nio_before) fall_edges.push_back(cycle - 1);
+    if (refresh_period != refresh_before) refresh_edge = cycle;
+    if (link_state == LINK_RESET && state_before != LINK_RESET) reset_edge = cycle;
+    port_nio_before = nio_req;
+    refresh_before = refresh_period;
+    state_before = link_state;
   endtask
 
   always @(posedge clk) begin
+    if (trace)
+      $display(
+          "%0d: rst_n %b state %0d in %b %h ofc %b | pick %b avail %b %h | nio %b model %b | %0d waiting, head waited %0d, refresh %0d | ev %b",
+          cycle,
+          rst_n,
+          link_state,
+          dllp_valid,
+          dllp_data,
+          dllp_ofc,
+          pick.pick,
+          pick.avail,
+          pick.dllp,
+          nio_req,
+          model_nio,
+          order.size(),
+          head_waited(),
+          refresh_period,
+          events.dllp_tx
+      );
+    log_ports();
+    model_edge(!rst_n, link_state, dllp_valid, dllp_data, dllp_ofc, pick.pick, refresh_period,
+               table_rows);
     if (!rst_n) begin
-      flush_model();
-      nio_seen = 1'b0;
       seen = '{default: 0};
       expected = '{default: 0};
     end else begin
@@ -332,31 +342,24 @@ module ptm_dllp_tx_tb
       if (events.dllp_tx.drop_ofc_bit31) seen.drop_ofc_bit31++;
       if (events.dllp_tx.drop_ofc_change) seen.drop_ofc_change++;
       if (events.dllp_tx.nio_req) seen.nio_req++;
-      if (link_state == LINK_RESET && nio_req) fail("nio_req during link reset");
-      if (trace)
-        $display(
-            "%0d: state %0d in %b %h ofc %b | pick %b avail %b %h | nio %b | model %0d waiting, head waited %0d | ev %b sent %0d/%0d",
-            cycle,
-            link_state,
-            dllp_valid,
-            dllp_data,
-            dllp_ofc,
-            pick.pick,
-            pick.avail,
-            pick.dllp,
-            nio_req,
-            order.size(),
-            head_waited(),
-            events.dllp_tx,
-            seen.dllp_sent,
-            expected.dllp_sent
-        );
-      if (link_state != LINK_RESET) check_nio(nio_req, pick.pick && pick.avail);
-      model_cycle(link_state, dllp_valid, dllp_data, dllp_ofc, pick.pick, table_rows);
     end
     cycle++;
   end
 
+  // expected edges in the directed tests
+  function automatic longint first_after(input longint edges[$], input longint after);
+    foreach (edges[i]) if (edges[i] > after) return edges[i];
+    return -1;
+  endfunction
+
+  task automatic expect_edge(input string what, input longint seen_edge, input longint wanted);
+    if (seen_edge != wanted)
+      fail($sformatf("%s at edge %0d, expected at edge %0d", what, seen_edge, wanted));
+  endtask
+
+  function automatic longint latest(input longint first, input longint second);
+    return first > second ? first : second;
+  endfunction
 
   //--------------------------------------------------------------------------
   // Stimulus
@@ -441,7 +444,7 @@ module ptm_dllp_tx_tb
   task automatic drain(input int max_cycles = 400);
     int spent;
     spent = 0;
-    while ((order.size() != 0 || delayed_valid) && spent < max_cycles) begin
+    while ((order.size() != 0 || pending_valid) && spent < max_cycles) begin
       pick_once();
       @(posedge clk);
       spent += 2;
@@ -747,8 +750,8 @@ module ptm_dllp_tx_tb
     if (seen.drop_ofc_change != expected.drop_ofc_change)
       fail($sformatf(
            "drop_ofc_change %0d, model %0d", seen.drop_ofc_change, expected.drop_ofc_change));
-    if (seen.nio_req != nio_rises)
-      fail($sformatf("nio_req events %0d, rises on the port %0d", seen.nio_req, nio_rises));
+    if (seen.nio_req != expected.nio_req)
+      fail($sformatf("nio_req events %0d, model %0d", seen.nio_req, expected.nio_req));
     if (seen.dllp_in != expected.dllp_in)
       fail($sformatf("dllp_in %0d, model %0d", seen.dllp_in, expected.dllp_in));
   endtask
@@ -784,7 +787,7 @@ module ptm_dllp_tx_tb
     wait_cycles(8);
     compare_counts();
     $display("dllp_tx %s DLLP_W=%0d: %0d picked, %0d same-cycle accept and pick, %0d nio_req",
-             test_name, DLLP_W, picked_total, same_cycle_meets, nio_rises);
+             test_name, DLLP_W, picked_total, same_cycle_meets, rise_edges.size());
     if (errors == 0) $display("TEST %s PASSED", test_name);
     else $display("TEST %s FAILED with %0d errors", test_name, errors);
     $finish;
