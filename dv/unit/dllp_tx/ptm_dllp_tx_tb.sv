@@ -727,6 +727,381 @@ module ptm_dllp_tx_tb
     drain(1000);
   endtask
 
+  function automatic longint beat_edge(input logic [31:0] value);
+    return last_beat_edge.exists(value) ? last_beat_edge[value] : -1;
+  endfunction
+
+  function automatic longint take_edge(input logic [31:0] value);
+    return taken_edge.exists(value) ? taken_edge[value] : -1;
+  endfunction
+
+  // Refresh request at one period. The request rises at the later of F + n + 1 and the edge after
+  // the pick that moved its slot to the head, never at a pick of that slot, and falls at a pick.
+  task automatic refresh_case(input int period, input bit full);
+    logic [31:0] first;
+    logic [31:0] second;
+    longint pick_edge;
+
+    refresh_period <= TIMER_W'(period);
+    wait_cycles(2);
+
+    // one DLLP alone
+    first = make_dllp(8'h21, 1'b0);
+    send_dllp(first, 1'b0);
+    wait_cycles(period + 4);
+    pick_once();
+    wait_cycles(2);
+    expect_edge("rise", first_after(rise_edges, beat_edge(first)), beat_edge(first) + period + 1);
+    expect_edge("fall", first_after(fall_edges, beat_edge(first)), take_edge(first));
+    if (!full) return;
+
+    // a pick at the rise edge itself
+    first = make_dllp(8'h22, 1'b0);
+    send_dllp(first, 1'b0);
+    wait_cycles(period);
+    pick_once();
+    wait_cycles(4);
+    expect_edge("pick", take_edge(first), beat_edge(first) + period + 1);
+    expect_edge("rise at a pick", first_after(rise_edges, beat_edge(first)), -1);
+
+    // two waiting: low for one cycle between the requests
+    first  = make_dllp(8'h23, 1'b0);
+    second = make_dllp(8'h34, 1'b0);
+    send_dllp(first, 1'b0);
+    send_dllp(second, 1'b0);
+    wait_cycles(period + 4);
+    pick_once();
+    wait_cycles(4);
+    pick_edge = take_edge(first);
+    expect_edge("fall", first_after(fall_edges, beat_edge(second)), pick_edge);
+    expect_edge("second rise", first_after(rise_edges, pick_edge), pick_edge + 1);
+    pick_once();
+    wait_cycles(4);
+    expect_edge("second fall", first_after(fall_edges, pick_edge), take_edge(second));
+    expect_edge("rise with the queue empty", first_after(rise_edges, take_edge(second)), -1);
+
+    // head change soon after the second DLLP arrives
+    first  = make_dllp(8'h25, 1'b0);
+    second = make_dllp(8'h36, 1'b0);
+    send_dllp(first, 1'b0);
+    send_dllp(second, 1'b0);
+    pick_once();
+    wait_cycles(period + 4);
+    pick_edge = take_edge(first);
+    expect_edge("pick", pick_edge, beat_edge(second) + 1);
+    expect_edge("rise after the head change", first_after(rise_edges, pick_edge),
+                latest(beat_edge(second) + period + 1, pick_edge + 1));
+    pick_once();
+    wait_cycles(4);
+
+    // The period drops to n in the cycle the head is picked, so the head never raises the
+    // request and the second slot, waiting well past n, raises it at the edge after the pick.
+    refresh_period <= 16'd2000;
+    first  = make_dllp(8'h27, 1'b0);
+    second = make_dllp(8'h38, 1'b0);
+    send_dllp(first, 1'b0);
+    send_dllp(second, 1'b0);
+    wait_cycles(period + 10);
+    fork
+      begin
+        refresh_period <= TIMER_W'(period);
+        @(posedge clk);
+      end
+      pick_once();
+    join
+    wait_cycles(4);
+    pick_edge = take_edge(first);
+    expect_edge("pick", pick_edge, refresh_edge);
+    expect_edge("rise after the pick", first_after(rise_edges, beat_edge(second)), pick_edge + 1);
+    pick_once();
+    wait_cycles(4);
+
+    // a shorter period written during the wait applies from the next edge
+    refresh_period <= 16'd2000;
+    first = make_dllp(8'h29, 1'b0);
+    send_dllp(first, 1'b0);
+    wait_cycles(period + 10);
+    refresh_period <= TIMER_W'(period);
+    wait_cycles(4);
+    expect_edge("rise after the write", first_after(rise_edges, beat_edge(first)), refresh_edge);
+
+    // a longer period written while the request is high leaves it high until the pick
+    refresh_period <= 16'd2000;
+    wait_cycles(4);
+    pick_once();
+    wait_cycles(2);
+    expect_edge("fall", first_after(fall_edges, beat_edge(first)), take_edge(first));
+
+    // a longer period written before the rise delays it
+    refresh_period <= TIMER_W'(period);
+    wait_cycles(2);
+    first = make_dllp(8'h2A, 1'b0);
+    send_dllp(first, 1'b0);
+    refresh_period <= TIMER_W'(period + 20);
+    wait_cycles(period + 24);
+    expect_edge("delayed rise", first_after(rise_edges, beat_edge(first)),
+                beat_edge(first) + period + 21);
+    pick_once();
+    wait_cycles(4);
+  endtask
+
+  task automatic test_refresh_exact();
+    logic [31:0] first;
+    int periods[5] = '{1, 2, 3, 64, 65535};
+
+    load_default_table();
+    foreach (periods[i]) refresh_case(periods[i], periods[i] < 1000);
+
+    // the link entering Reset takes a raised request low at the next edge
+    refresh_period <= 16'd2;
+    first = make_dllp(8'h21, 1'b0);
+    send_dllp(first, 1'b0);
+    wait_cycles(6);
+    link_state <= LINK_RESET;
+    wait_cycles(4);
+    expect_edge("fall at Reset", first_after(fall_edges, beat_edge(first)), reset_edge);
+    link_state <= LINK_ACTIVE;
+    wait_cycles(2);
+  endtask
+
+  // REFRESH is 0 from reset in this test.
+  task automatic test_refresh_zero();
+    logic [31:0] first;
+    logic [31:0] second;
+
+    load_default_table();
+    first  = make_dllp(8'h21, 1'b0);
+    second = make_dllp(8'h32, 1'b0);
+    send_dllp(first, 1'b0);
+    send_dllp(second, 1'b0);
+    wait_cycles(int'(REFRESH_RESET) + 100);
+    if (rise_edges.size() != 0) fail("nio_req rose with REFRESH 0");
+
+    // a nonzero write raises the request where it applies, and 0 takes it low there
+    refresh_period <= 16'd20;
+    wait_cycles(3);
+    expect_edge("rise", first_after(rise_edges, beat_edge(second)), refresh_edge);
+    wait_cycles(5);
+    refresh_period <= '0;
+    wait_cycles(3);
+    expect_edge("fall", first_after(fall_edges, beat_edge(second)), refresh_edge);
+    wait_cycles(20);
+    expect_edge("rise with REFRESH 0", first_after(rise_edges, refresh_edge), -1);
+
+    // REFRESH 1, then 0 written for the cycle of a pick
+    refresh_period <= 16'd1;
+    wait_cycles(3);
+    expect_edge("rise", first_after(rise_edges, refresh_edge - 1), refresh_edge);
+    fork
+      begin
+        refresh_period <= '0;
+        @(posedge clk);
+      end
+      pick_once();
+    join
+    wait_cycles(10);
+    expect_edge("pick", take_edge(first), refresh_edge);
+    expect_edge("fall", first_after(fall_edges, refresh_edge - 1), refresh_edge);
+    expect_edge("rise with REFRESH 0", first_after(rise_edges, refresh_edge), -1);
+
+    // back on with the second slot long waiting
+    refresh_period <= 16'd5;
+    wait_cycles(3);
+    expect_edge("rise", first_after(rise_edges, refresh_edge - 1), refresh_edge);
+    pick_once();
+    wait_cycles(2);
+    expect_edge("fall", first_after(fall_edges, refresh_edge), take_edge(second));
+
+    // a DLLP that arrives while the timer is off counts from its own last beat
+    refresh_period <= '0;
+    wait_cycles(2);
+    first = make_dllp(8'h23, 1'b0);
+    send_dllp(first, 1'b0);
+    refresh_period <= 16'd3;
+    wait_cycles(10);
+    expect_edge("rise", first_after(rise_edges, beat_edge(first)), beat_edge(first) + 4);
+    refresh_period <= '0;
+    wait_cycles(2);
+    drain();
+  endtask
+
+  // beats up to the last one, a gap of three cycles, then the last beat
+  task automatic send_split(input logic [31:0] value);
+    for (int beat = 0; beat < BEATS; beat++) begin
+      if (beat == BEATS - 1) begin
+        dllp_valid <= 1'b0;
+        wait_cycles(3);
+      end
+      dllp_valid <= 1'b1;
+      dllp_data  <= value[beat*DLLP_W+:DLLP_W];
+      dllp_ofc   <= 1'b0;
+      @(posedge clk);
+    end
+    dllp_valid <= 1'b0;
+  endtask
+
+  // A DLLP with its last beat at edge L is accepted at L + 1 and can be taken from L + 2 on.
+  task automatic test_eligible_exact();
+    logic [31:0] first;
+    logic [31:0] second;
+    logic [31:0] third;
+    longint last;
+    int replaced_before;
+    int refused_before;
+
+    load_default_table();
+    refresh_period <= 16'd3;
+
+    // pick at L + 1 into an empty queue takes nothing
+    first = make_dllp(8'h21, 1'b0);
+    fork
+      send_dllp(first, 1'b0);
+      begin
+        wait_cycles(BEATS);
+        pick_once();
+      end
+    join
+    wait_cycles(3);
+    pick_once();
+    wait_cycles(2);
+    last = beat_edge(first);
+    if (taken_value.exists(last + 1)) fail("a pick at L + 1 took a DLLP from an empty queue");
+    expect_edge("pick", take_edge(first), last + 5);
+
+    // pick at L + 2 takes it
+    first = make_dllp(8'h22, 1'b0);
+    fork
+      send_dllp(first, 1'b0);
+      begin
+        wait_cycles(BEATS + 1);
+        pick_once();
+      end
+    join
+    wait_cycles(2);
+    expect_edge("pick", take_edge(first), beat_edge(first) + 2);
+
+    // the same with a gap before the last beat
+    first = make_dllp(8'h23, 1'b0);
+    fork
+      send_split(first);
+      begin
+        wait_cycles(BEATS + 3);
+        pick_once();
+        pick_once();
+      end
+    join
+    wait_cycles(2);
+    last = beat_edge(first);
+    if (taken_value.exists(last + 1)) fail("a pick at L + 1 took a DLLP from an empty queue");
+    expect_edge("pick", take_edge(first), last + 2);
+
+    // with an older slot waiting, L + 1 takes the older one
+    second = make_dllp(8'h44, 1'b0);
+    first  = make_dllp(8'h24, 1'b0);
+    send_dllp(second, 1'b0);
+    wait_cycles(3);
+    fork
+      send_dllp(first, 1'b0);
+      begin
+        wait_cycles(BEATS);
+        pick_once();
+        wait_cycles(1);
+        pick_once();
+      end
+    join
+    wait_cycles(2);
+    expect_edge("older pick", take_edge(second), beat_edge(first) + 1);
+    expect_edge("pick", take_edge(first), beat_edge(first) + 3);
+
+    // only waiting slot picked at the accept edge A, new DLLP taken at A + 1
+    second = make_dllp(8'h65, 1'b0);
+    first  = make_dllp(8'h25, 1'b0);
+    send_dllp(second, 1'b0);
+    wait_cycles(3);
+    fork
+      send_dllp(first, 1'b0);
+      begin
+        wait_cycles(BEATS);
+        pick_once();
+        pick_once();
+      end
+    join
+    wait_cycles(2);
+    expect_edge("older pick", take_edge(second), beat_edge(first) + 1);
+    expect_edge("pick", take_edge(first), beat_edge(first) + 2);
+
+    // An accept that meets the pick of its own slot: the pick takes the old value, and the new one
+    // is stored at the tail, neither replaced nor refused. Slot 3 replaces, slot 11 does not.
+    for (int replace = 1; replace >= 0; replace--) begin
+      logic [7:0] byte0;
+      byte0 = replace ? 8'h31 : 8'hB1;
+      second = make_dllp(byte0, 1'b0);
+      third = make_dllp(8'h52, 1'b0);
+      first = make_dllp(byte0 + 8'h1, 1'b0);
+      send_dllp(second, 1'b0);
+      send_dllp(third, 1'b0);
+      wait_cycles(4);
+      replaced_before = seen.replaced;
+      refused_before = seen.drop_noreplace;
+      fork
+        send_dllp(first, 1'b0);
+        begin
+          wait_cycles(BEATS);
+          pick_once();
+          wait_cycles(1);
+          pick_once();
+          wait_cycles(1);
+          pick_once();
+        end
+      join
+      wait_cycles(4);
+      last = beat_edge(first);
+      expect_edge("old value", take_edge(second), last + 1);
+      expect_edge("next slot", take_edge(third), last + 3);
+      expect_edge("new value", take_edge(first), last + 5);
+      if (seen.replaced != replaced_before || seen.drop_noreplace != refused_before)
+        fail("an accept meeting the pick of its slot was counted as replaced or refused");
+    end
+
+    // the spec's example: slot 3 alone, the new value waits at the head for the next pick
+    second = make_dllp(8'h33, 1'b0);
+    first  = make_dllp(8'h34, 1'b0);
+    send_dllp(second, 1'b0);
+    wait_cycles(4);
+    fork
+      send_dllp(first, 1'b0);
+      begin
+        wait_cycles(BEATS);
+        pick_once();
+        pick_once();
+      end
+    join
+    wait_cycles(2);
+    expect_edge("old value", take_edge(second), beat_edge(first) + 1);
+    expect_edge("new value", take_edge(first), beat_edge(first) + 2);
+
+    // a replacement accepted at A is what a pick at A + 1 takes
+    third  = make_dllp(8'h56, 1'b0);
+    second = make_dllp(8'h36, 1'b0);
+    first  = make_dllp(8'h37, 1'b0);
+    send_dllp(third, 1'b0);
+    send_dllp(second, 1'b0);
+    wait_cycles(4);
+    fork
+      send_dllp(first, 1'b0);
+      begin
+        wait_cycles(BEATS);
+        pick_once();
+        pick_once();
+      end
+    join
+    wait_cycles(4);
+    expect_edge("head pick", take_edge(third), beat_edge(first) + 1);
+    expect_edge("replacement", take_edge(first), beat_edge(first) + 2);
+    if (taken_edge.exists(second)) fail("the replaced value was sent");
+    drain();
+  endtask
+
   //--------------------------------------------------------------------------
   // Run
   //--------------------------------------------------------------------------
@@ -765,6 +1140,7 @@ module ptm_dllp_tx_tb
     process::self().srandom(seed);
     stall_permille = 0;
     serial = 0;
+    if (case_name == "refresh_zero") refresh_period <= '0;
 
     wait_cycles(3);
     rst_n <= 1'b1;
@@ -781,6 +1157,9 @@ module ptm_dllp_tx_tb
       "refresh": test_refresh();
       "flush": test_flush();
       "random": test_random();
+      "refresh_exact": test_refresh_exact();
+      "refresh_zero": test_refresh_zero();
+      "eligible_exact": test_eligible_exact();
       default: fail($sformatf("unknown test case %s", case_name));
     endcase
 
