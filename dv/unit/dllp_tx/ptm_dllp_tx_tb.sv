@@ -696,6 +696,15 @@ module ptm_dllp_tx_tb
     @(posedge clk);
   endtask
 
+  task automatic random_refresh();
+    case ($urandom_range(4))
+      0: refresh_period <= '0;
+      1: refresh_period <= 16'd1;
+      2: refresh_period <= 16'($urandom_range(3, 2));
+      default: refresh_period <= 16'($urandom_range(80, 4));
+    endcase
+  endtask
+
   task automatic test_random();
     random_table();
     stall_permille = 300;
@@ -706,6 +715,11 @@ module ptm_dllp_tx_tb
       logic ofc;
       logic [7:0] byte0;
       int fault;
+
+      // phases without picks let the refresh request rise
+      if (n % 250 == 0) pick_permille = $urandom_range(3) == 0 ? 0 : 400;
+      if ($urandom_range(149) == 0) random_refresh();
+
       ofc   = $urandom_range(1);
       byte0 = 8'($urandom);
       fault = $urandom_range(99);
