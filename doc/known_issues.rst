@@ -68,8 +68,14 @@ Weaknesses
 * Hand-planted faults in the retry unit showed two meetings that no test
   tells apart: a replay timeout in the same cycle as a retiring ack, and a
   Nak that both retires flits and asks for a replay with ``NAK_RUN`` at 1.
-* The testbench checks the timers to within 8 cycles of their programmed
-  values, so an error of a cycle or two in a timer compare is not caught.
+* The top-level testbench and the retry unit's testbench check the timers
+  to within 8 cycles of their programmed values, so an error of a cycle or
+  two in those timer compares is not caught there. The DLLP store's own
+  testbench has no such margin. It checks ``fdi_pl_nio_req`` in every cycle
+  and the pick port in every cycle outside Reset against an edge-exact model
+  of the slots and the order queue, in every ``dllp_tx`` line of the unit
+  list (``make test TEST=refresh_exact``, ``TEST=refresh_zero`` and
+  ``TEST=eligible_exact`` hold the directed cases).
 * No test sends an RDI beat in the cycle the receive beat count restarts at
   link-up. The specification allows it when the physical layer reports
   Active to one end a cycle or more before the other, which the channel
