@@ -216,7 +216,7 @@ module ptm_dllp_tx_tb
     logic waiting;
     logic commit;
     logic nio_next;
-    int head;
+    int   head;
 
     waiting = order.size() != 0;
     head = waiting ? order[0] : -1;
@@ -697,7 +697,9 @@ module ptm_dllp_tx_tb
   endtask
 
   task automatic random_refresh();
-    case ($urandom_range(4))
+    int choice;
+    choice = $urandom_range(4);
+    case (choice)
       0: refresh_period <= '0;
       1: refresh_period <= 16'd1;
       2: refresh_period <= 16'($urandom_range(3, 2));
@@ -755,6 +757,7 @@ module ptm_dllp_tx_tb
     logic [31:0] first;
     logic [31:0] second;
     longint pick_edge;
+    longint last;
 
     refresh_period <= TIMER_W'(period);
     wait_cycles(2);
@@ -803,8 +806,8 @@ module ptm_dllp_tx_tb
     wait_cycles(period + 4);
     pick_edge = take_edge(first);
     expect_edge("pick", pick_edge, beat_edge(second) + 1);
-    expect_edge("rise after the head change", first_after(rise_edges, pick_edge),
-                latest(beat_edge(second) + period + 1, pick_edge + 1));
+    last = latest(beat_edge(second) + period + 1, pick_edge + 1);
+    expect_edge("rise after the head change", first_after(rise_edges, pick_edge), last);
     pick_once();
     wait_cycles(4);
 
@@ -853,8 +856,8 @@ module ptm_dllp_tx_tb
     send_dllp(first, 1'b0);
     refresh_period <= TIMER_W'(period + 20);
     wait_cycles(period + 24);
-    expect_edge("delayed rise", first_after(rise_edges, beat_edge(first)),
-                beat_edge(first) + period + 21);
+    last = beat_edge(first);
+    expect_edge("delayed rise", first_after(rise_edges, last), last + period + 21);
     pick_once();
     wait_cycles(4);
   endtask
@@ -1048,15 +1051,15 @@ module ptm_dllp_tx_tb
     // is stored at the tail, neither replaced nor refused. Slot 3 replaces, slot 11 does not.
     for (int replace = 1; replace >= 0; replace--) begin
       logic [7:0] byte0;
-      byte0 = replace ? 8'h31 : 8'hB1;
+      byte0  = replace ? 8'h31 : 8'hB1;
       second = make_dllp(byte0, 1'b0);
-      third = make_dllp(8'h52, 1'b0);
-      first = make_dllp(byte0 + 8'h1, 1'b0);
+      third  = make_dllp(8'h52, 1'b0);
+      first  = make_dllp(byte0 + 8'h1, 1'b0);
       send_dllp(second, 1'b0);
       send_dllp(third, 1'b0);
       wait_cycles(4);
       replaced_before = seen.replaced;
-      refused_before = seen.drop_noreplace;
+      refused_before  = seen.drop_noreplace;
       fork
         send_dllp(first, 1'b0);
         begin
@@ -1077,7 +1080,7 @@ module ptm_dllp_tx_tb
         fail("an accept meeting the pick of its slot was counted as replaced or refused");
     end
 
-    // the spec's example: slot 3 alone, the new value waits at the head for the next pick
+    // slot 3 alone: the new value waits at the head for the next pick
     second = make_dllp(8'h33, 1'b0);
     first  = make_dllp(8'h34, 1'b0);
     send_dllp(second, 1'b0);
