@@ -12,6 +12,16 @@
 /* A DLLP whose last beat came this many cycles before a flit started must beat an older value. */
 #define PTM_REF_PICK_SLACK 3
 
+/* A counter shows an event to a read whose setup phase is this many cycles after the transfer. */
+#define PTM_REF_COUNT_LAG 16
+
+/* tolerance of a port-level timer check */
+#define PTM_REF_TIMER_SLACK 8
+
+/* The RDI-to-FDI latency limit, plus the cycle the link state takes to show. A flit whose beat 1
+   came this close before the link state entered Reset may be flushed before it is judged. */
+#define PTM_REF_RX_FLUSH_REACH 7
+
 typedef struct {
   uint8_t bytes[PTM_REF_FLIT_BYTES];
   int dlp_fixed;
@@ -50,6 +60,33 @@ typedef struct {
   int64_t last_delivered;
 } ptm_ref_slot_t;
 
+typedef struct {
+  int64_t cycle;
+  int open;
+} ptm_ref_event_t;
+
+typedef struct {
+  ptm_ref_event_t *items;
+  int64_t count;
+  int64_t capacity;
+  int64_t cleared;
+} ptm_ref_events_t;
+
+/* receive side of the adapter at the far end */
+typedef struct {
+  int state;
+  int expected;
+  int episode;
+  int requested;
+  int nak_shown;
+  int nak_period;
+  int64_t nak_base;
+  int64_t nak_wire;
+  int64_t nak_allowance;
+  int64_t nak_last_event;
+  ptm_ref_events_t events[PTM_REF_RX_NUM];
+} ptm_ref_rx_t;
+
 struct ptm_ref {
   char name[32];
   uint32_t rows[PTM_REF_ROWS];
@@ -66,6 +103,8 @@ struct ptm_ref {
   int64_t *starts;
   int64_t start_count;
   int64_t start_capacity;
+
+  ptm_ref_rx_t rx;
 
   int64_t stats[PTM_REF_STAT_NUM];
   int64_t latency[PTM_REF_LAT_BINS];
@@ -224,6 +263,7 @@ void *ptm_ref_new(const char *name) {
     ref->slots[s].last_wire = -1;
     ref->slots[s].last_delivered = -1;
   }
+  ptm_ref_rx_reset(ref, 0);
   return ref;
 }
 
@@ -653,6 +693,195 @@ int ptm_ref_late_dllps(void *handle) {
   }
   fflush(stdout);
   return late;
+}
+
+/* receive decisions of the far adapter, from the flits at its RDI input */
+
+static const int rx_counters[PTM_REF_RX_NUM] = {
+    PTM_CNT_RX_CRC_BAD,     PTM_CNT_RX_FLIT_GOOD,     PTM_CNT_RX_FLIT_ACCEPT, PTM_CNT_RX_DUPLICATE,
+    PTM_CNT_RX_GBN_FILL,    PTM_CNT_RX_SEQ_GAP,       PTM_CNT_RX_OUT_OF_WINDOW,
+    PTM_CNT_RX_NOP_SEQ_BAD, PTM_CNT_RX_KIND_RSVD,     PTM_CNT_RX_NAK_SCHED,   PTM_CNT_RX_NAK_RETRY};
+
+int ptm_ref_rx_counter(int which) {
+  return which >= 0 && which < PTM_REF_RX_NUM ? rx_counters[which] : -1;
+}
+
+static void rx_count(ptm_ref_rx_t *rx, int which, int64_t cycle) {
+  ptm_ref_events_t *log = &rx->events[which];
+  log->items = (ptm_ref_event_t *)grow(log->items, &log->capacity, log->count + 1, sizeof *log->items);
+  log->items[log->count].cycle = cycle;
+  log->items[log->count].open = 0;
+  log->count++;
+}
+
+/* events from first to last, the open ones only if asked */
+static int64_t rx_between(const ptm_ref_events_t *log, int64_t first, int64_t last, int with_open) {
+  int64_t found = 0;
+  for (int64_t i = log->count - 1; i >= 0 && log->items[i].cycle >= first; i--)
+    if (log->items[i].cycle <= last && (with_open || !log->items[i].open)) found++;
+  return found;
+}
+
+void ptm_ref_rx_reset(void *handle, int64_t cycle) {
+  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+  for (int i = 0; i < PTM_REF_RX_NUM; i++) {
+    rx->events[i].count = 0;
+    rx->events[i].cleared = cycle;
+  }
+  rx->state = PTM_LINK_RESET;
+  rx->expected = 0;
+  rx->episode = 0;
+  rx->requested = 0;
+  rx->nak_shown = 0;
+  rx->nak_period = PTM_NAK_RETRY_RESET;
+  rx->nak_wire = 0;
+  rx->nak_allowance = 0;
+  rx->nak_last_event = cycle;
+}
+
+/* Retries the Nak retry timer may have asked for since the episode's last Nak started. */
+static int64_t rx_retries_possible(const ptm_ref_rx_t *rx, int64_t cycle) {
+  int64_t period = rx->nak_period - PTM_REF_TIMER_SLACK;
+  if (period < 1) period = 1;
+  return cycle > rx->nak_base ? (cycle - rx->nak_base) / period : 0;
+}
+
+/* A request still open when its episode closes may be sent or withdrawn. */
+static void rx_close(ptm_ref_rx_t *rx, int64_t cycle) {
+  if (!rx->episode) return;
+  rx->nak_allowance += rx->requested + rx_retries_possible(rx, cycle);
+  rx->requested = 0;
+  rx->episode = 0;
+}
+
+static void rx_schedule(ptm_ref_rx_t *rx, int64_t cycle) {
+  if (rx->episode || rx->state != PTM_LINK_ACTIVE) return;
+  rx_count(rx, PTM_REF_RX_NAK_SCHED, cycle);
+  rx->episode = 1;
+  rx->requested = 1;
+  rx->nak_base = cycle;
+}
+
+void ptm_ref_rx_state(void *handle, int state, int64_t cycle) {
+  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+  if (state == PTM_LINK_ERROR) state = PTM_LINK_RESET;
+  if (state == rx->state) return;
+  if (rx->state == PTM_LINK_ACTIVE) rx_close(rx, cycle);
+
+  /* Reset flushes the output buffer, so a Nak flit already started never leaves. The decisions on
+     flits still in the receive pipeline may be lost with them. */
+  if (state == PTM_LINK_RESET) {
+    for (int i = 0; i < PTM_REF_RX_NUM; i++) {
+      ptm_ref_events_t *log = &rx->events[i];
+      for (int64_t j = log->count - 1;
+           j >= 0 && log->items[j].cycle > cycle - PTM_REF_RX_FLUSH_REACH - 1; j--)
+        log->items[j].open = 1;
+    }
+    rx->nak_allowance += rx->nak_shown;
+    rx->nak_shown = 0;
+    rx->expected = 0;
+  }
+  rx->state = state;
+}
+
+int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle) {
+  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  unpack(words, bytes);
+
+  if (!crc_ok(bytes)) {
+    rx_count(rx, PTM_REF_RX_CRC_BAD, cycle);
+    rx_schedule(rx, cycle);
+    return PTM_REF_RX_CRC_BAD;
+  }
+  rx_count(rx, PTM_REF_RX_GOOD, cycle);
+
+  int kind = bytes[0] & 3;
+  int ahead = (bytes[2] - rx->expected) & 0xFF;
+  if (kind == 0) {
+    if (ahead == 0) {
+      rx_count(rx, PTM_REF_RX_ACCEPT, cycle);
+      rx->expected = (rx->expected + 1) & 0xFF;
+      rx_close(rx, cycle);
+      return PTM_REF_RX_ACCEPT;
+    }
+    if (ahead >= 256 - PTM_REF_WINDOW) {
+      rx_count(rx, PTM_REF_RX_DUPLICATE, cycle);
+      return PTM_REF_RX_DUPLICATE;
+    }
+    if (ahead < PTM_REF_WINDOW && rx->episode) {
+      rx_count(rx, PTM_REF_RX_GBN_FILL, cycle);
+      return PTM_REF_RX_GBN_FILL;
+    }
+    int which = ahead < PTM_REF_WINDOW ? PTM_REF_RX_SEQ_GAP : PTM_REF_RX_OUT_OF_WINDOW;
+    rx_count(rx, which, cycle);
+    rx_schedule(rx, cycle);
+    return which;
+  }
+  if (kind == 1) {
+    if (ahead == 255) {
+      rx_close(rx, cycle);
+      return PTM_REF_RX_NOP_CLOSE;
+    }
+    if (ahead < PTM_REF_WINDOW) {
+      rx_schedule(rx, cycle);
+      return PTM_REF_RX_NOP_AHEAD;
+    }
+    rx_count(rx, PTM_REF_RX_NOP_SEQ_BAD, cycle);
+    return PTM_REF_RX_NOP_SEQ_BAD;
+  }
+  rx_count(rx, PTM_REF_RX_KIND_RSVD, cycle);
+  return PTM_REF_RX_KIND_RSVD;
+}
+
+/* A Nak flit of the far adapter shows on its RDI output (done 0) or leaves it (done 1). */
+void ptm_ref_rx_nak_flit(void *handle, int done, int64_t cycle) {
+  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+  if (cycle > rx->nak_last_event) rx->nak_last_event = cycle;
+  if (done) {
+    rx->nak_wire++;
+    rx->nak_shown = 0;
+    return;
+  }
+  rx->requested = 0;
+  rx->nak_shown = 1;
+  rx->nak_base = cycle;
+}
+
+void ptm_ref_rx_nak_retry(void *handle, int period) { ((ptm_ref_t *)handle)->rx.nak_period = period; }
+
+void ptm_ref_rx_clear(void *handle, int counter, int64_t cycle) {
+  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+  for (int i = 0; i < PTM_REF_RX_NUM; i++) {
+    if (rx_counters[i] != counter) continue;
+    rx->events[i].cleared = cycle;
+    if (i == PTM_REF_RX_NAK_SCHED || i == PTM_REF_RX_NAK_RETRY) {
+      rx->nak_wire = 0;
+      rx->nak_allowance = 0;
+    }
+  }
+}
+
+/* Bounds on a counter read with its setup phase at read_cycle (bound 0 and 1). Events within the
+   counter lag of the read or of the last clear may or may not show, and so may open ones. Bound 2
+   gives the events within the lag of the read. */
+int64_t ptm_ref_rx_expected(void *handle, int which, int64_t read_cycle, int bound) {
+  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+  if (which < 0 || which >= PTM_REF_RX_NUM) return -1;
+  const ptm_ref_events_t *log = &rx->events[which];
+  if (bound == 2) return rx_between(log, read_cycle - PTM_REF_COUNT_LAG + 1, read_cycle, 1);
+  if (bound) return rx_between(log, log->cleared - PTM_REF_COUNT_LAG, read_cycle, 1);
+  return rx_between(log, log->cleared, read_cycle - PTM_REF_COUNT_LAG, 0);
+}
+
+int64_t ptm_ref_rx_nak(void *handle, int which) {
+  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+  switch (which) {
+    case PTM_REF_NAK_WIRE: return rx->nak_wire + rx->nak_shown;
+    case PTM_REF_NAK_ALLOWANCE: return rx->nak_allowance;
+    case PTM_REF_NAK_LAST_EVENT: return rx->nak_last_event;
+    default: return -1;
+  }
 }
 
 const char *ptm_ref_message(void *handle) { return ((ptm_ref_t *)handle)->message; }

@@ -19,6 +19,31 @@
 #define PTM_REF_WIRE_NOP 3
 #define PTM_REF_FAIL (-1)
 
+/* Receive decisions, one count each, in the order of ptm_ref_rx_counter */
+enum ptm_ref_rx_e {
+  PTM_REF_RX_CRC_BAD,
+  PTM_REF_RX_GOOD,
+  PTM_REF_RX_ACCEPT,
+  PTM_REF_RX_DUPLICATE,
+  PTM_REF_RX_GBN_FILL,
+  PTM_REF_RX_SEQ_GAP,
+  PTM_REF_RX_OUT_OF_WINDOW,
+  PTM_REF_RX_NOP_SEQ_BAD,
+  PTM_REF_RX_KIND_RSVD,
+  PTM_REF_RX_NAK_SCHED,
+  PTM_REF_RX_NAK_RETRY,
+  PTM_REF_RX_NUM
+};
+
+/* Results of ptm_ref_rx_arrived, the table row a flit fell in */
+#define PTM_REF_RX_NOP_CLOSE 16
+#define PTM_REF_RX_NOP_AHEAD 17
+
+/* Figures for ptm_ref_rx_nak */
+#define PTM_REF_NAK_WIRE 0
+#define PTM_REF_NAK_ALLOWANCE 1
+#define PTM_REF_NAK_LAST_EVENT 2
+
 /* Figures for ptm_ref_stat */
 enum ptm_ref_stat_e {
   PTM_REF_STAT_TX_FLITS,
@@ -70,6 +95,16 @@ int ptm_ref_rx_flit(void *ref, const ptm_ref_word_t *bytes, ptm_ref_word_t *out)
 int ptm_ref_rx_dllp(void *ref, uint32_t dllp, int ofc);
 int ptm_ref_final(void *ref, int strict_dllp);
 int ptm_ref_late_dllps(void *ref);
+
+int ptm_ref_rx_counter(int which);
+void ptm_ref_rx_reset(void *ref, int64_t cycle);
+void ptm_ref_rx_state(void *ref, int state, int64_t cycle);
+int ptm_ref_rx_arrived(void *ref, const ptm_ref_word_t *flit, int64_t cycle);
+void ptm_ref_rx_nak_flit(void *ref, int done, int64_t cycle);
+void ptm_ref_rx_nak_retry(void *ref, int period);
+void ptm_ref_rx_clear(void *ref, int counter, int64_t cycle);
+int64_t ptm_ref_rx_expected(void *ref, int which, int64_t read_cycle, int bound);
+int64_t ptm_ref_rx_nak(void *ref, int which);
 
 const char *ptm_ref_message(void *ref);
 int64_t ptm_ref_stat(void *ref, int which);

@@ -95,7 +95,10 @@ module ptm_tb_monitor
       return;
     end
     check_ack(flit[8*ACK_BYTE+:8]);
-    if (flit[HDR_NAK_BIT]) nak_start[SIDE].push_back(start_cycle);
+    if (flit[HDR_NAK_BIT]) begin
+      nak_start[SIDE].push_back(start_cycle);
+      ptm_ref_rx_nak_flit(model[FAR], 1, cycle);
+    end
     if (result == WIRE_NOP) begin
       nop_start[SIDE] = start_cycle;
       nops_sent[SIDE]++;
@@ -137,10 +140,11 @@ module ptm_tb_monitor
   endfunction
 
   function automatic void arrived(flit_t flit);
+    int decision = ptm_ref_rx_arrived(model[FAR], flit, cycle);
     if (trace)
-      $display("cycle %0d: %s receives kind %0d SEQ %0d ACK_SEQ %0d%s CRC %s", cycle,
-               side_name(SIDE), flit[1:0], flit[8*SEQ_BYTE+:8], flit[8*ACK_BYTE+:8],
-               flit[HDR_NAK_BIT] ? " Nak" : "", ptm_ref_crc_ok(flit) ? "good" : "bad");
+      $display("cycle %0d: %s receives kind %0d SEQ %0d ACK_SEQ %0d%s CRC %s, decision %0d",
+               cycle, side_name(SIDE), flit[1:0], flit[8*SEQ_BYTE+:8], flit[8*ACK_BYTE+:8],
+               flit[HDR_NAK_BIT] ? " Nak" : "", ptm_ref_crc_ok(flit) ? "good" : "bad", decision);
     if (ptm_ref_arrived(model[FAR], flit) == 0) begin
       crc_bad_seen[SIDE]++;
       return;
@@ -191,6 +195,8 @@ module ptm_tb_monitor
     in_reset = !rst_n || state == LINK_RESET || state == LINK_ERROR;
 
     // link sessions
+    if (!rst_n) ptm_ref_rx_reset(model[FAR], cycle);
+    else ptm_ref_rx_state(model[FAR], int'(state), cycle);
     if (in_reset) up = 1'b0;
     else if (state == LINK_ACTIVE && !up) begin
       up = 1'b1;
@@ -222,6 +228,7 @@ module ptm_tb_monitor
       if (rdi_lp_valid && !out_beat_one && !start_valid) begin
         start_valid = 1'b1;
         start_cycle = shown_since;
+        if (rdi_lp_data[HDR_NAK_BIT]) ptm_ref_rx_nak_flit(model[FAR], 0, start_cycle);
       end
       if (rdi_lp_valid && out_beat_one && !beat1_seen) begin
         beat1_seen  = 1'b1;

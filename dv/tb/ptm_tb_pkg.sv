@@ -44,6 +44,20 @@ package ptm_tb_pkg;
   import "DPI-C" function int unsigned ptm_ref_crc(input flit_t flit, input int length);
   import "DPI-C" function int ptm_ref_crc_ok(input flit_t flit);
   import "DPI-C" function int ptm_ref_crc_selftest(input int seed);
+  import "DPI-C" function int ptm_ref_rx_counter(input int which);
+  import "DPI-C" function void ptm_ref_rx_reset(input chandle handle, input longint cycle);
+  import "DPI-C" function void ptm_ref_rx_state(input chandle handle, input int state,
+                                               input longint cycle);
+  import "DPI-C" function int ptm_ref_rx_arrived(input chandle handle, input flit_t flit,
+                                                input longint cycle);
+  import "DPI-C" function void ptm_ref_rx_nak_flit(input chandle handle, input int done,
+                                                  input longint cycle);
+  import "DPI-C" function void ptm_ref_rx_nak_retry(input chandle handle, input int period);
+  import "DPI-C" function void ptm_ref_rx_clear(input chandle handle, input int counter,
+                                               input longint cycle);
+  import "DPI-C" function longint ptm_ref_rx_expected(input chandle handle, input int which,
+                                                     input longint read_cycle, input int bound);
+  import "DPI-C" function longint ptm_ref_rx_nak(input chandle handle, input int which);
 
   // register header
   import "DPI-C" ptm_ref_dcls = function int PTM_DCLS(input int n);
@@ -68,6 +82,13 @@ package ptm_tb_pkg;
   localparam int STAT_REPLAYING = 13;
   localparam int STAT_RX_NEXT = 14;
   localparam int LATENCY_BINS = 8;
+
+  // receive decisions, as numbered in ptm_ref.h
+  localparam int RX_DECISIONS = 10;
+  localparam int RX_NAK_RETRY = 10;
+  localparam int NAK_WIRE = 0;
+  localparam int NAK_ALLOWANCE = 1;
+  localparam int NAK_LAST_EVENT = 2;
 
   localparam int WIRE_NEW = 0;
   localparam int WIRE_REPLAY_START = 1;

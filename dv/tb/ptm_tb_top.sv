@@ -445,6 +445,98 @@ module ptm_tb_top
     end
   endfunction
 
+  // APB writes that the receive-decision model must follow, and the setup cycle of each access
+  longint apb_setup_cycle[2];
+  int unsigned nak_retry_value[2];
+
+  always @(posedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      automatic chandle rx = model[1-side];
+      if (!rst_n[side]) nak_retry_value[side] = NAK_RETRY_RESET;
+      else if (psel[side] && !penable[side]) apb_setup_cycle[side] = cycle;
+      else if (psel[side] && penable[side] && pready[side] && pwrite[side] && rx != null) begin
+        if (paddr[side] >= PTM_CNT(0) && paddr[side] < PTM_CNT(CNT_NUM) && paddr[side][1:0] == 0)
+          ptm_ref_rx_clear(rx, (paddr[side] - PTM_CNT(0)) / 4, cycle);
+        if (paddr[side] == REG_NAK_RETRY) begin
+          for (int lane = 0; lane < 2; lane++)
+            if (pstrb[side][lane]) nak_retry_value[side][8*lane+:8] = pwdata[side][8*lane+:8];
+          ptm_ref_rx_nak_retry(rx, nak_retry_value[side]);
+        end
+      end
+    end
+  end
+
+  // Reads a receive counter until no event lies within the counter lag of the read. The model then
+  // gives one value, or a range where flits met a link reset in the receive pipeline.
+  task automatic check_rx_counter(input int side, input int which);
+    chandle rx = model[1-side];
+    int index = ptm_ref_rx_counter(which);
+    ptm_cnt_e name = ptm_cnt_e'(index);
+    int unsigned seen;
+    longint low;
+    longint high;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      read_counter(side, index, seen);
+      low  = ptm_ref_rx_expected(rx, which, apb_setup_cycle[side], 0);
+      high = ptm_ref_rx_expected(rx, which, apb_setup_cycle[side], 1);
+      if (ptm_ref_rx_expected(rx, which, apb_setup_cycle[side], 2) == 0) break;
+      repeat (40) @(posedge clk);
+    end
+    counters[side][index] = seen;
+    if (seen < low || seen > high)
+      tb_error($sformatf("%s: %s is %0d, the receive model expects %0d%s", side_name(side),
+                         name.name(), seen, low, high == low ? "" : $sformatf(" to %0d", high)));
+  endtask
+
+  // Every requested Nak leaves in a flit, except one withdrawn when its episode closed first or
+  // cut off when the link state entered Reset. The model counts how many of those may exist.
+  task automatic check_nak_flits(input int side);
+    chandle rx = model[1-side];
+    int unsigned scheduled;
+    int unsigned retried;
+    int unsigned scheduled_again;
+    int unsigned retried_again;
+    longint first_read;
+    bit quiet;
+    longint requested;
+    longint sent;
+    longint allowance;
+    for (int attempt = 0; attempt < 16 && !quiet; attempt++) begin
+      read_counter(side, CNT_RX_NAK_SCHED, scheduled);
+      first_read = apb_setup_cycle[side];
+      read_counter(side, CNT_RX_NAK_RETRY, retried);
+      repeat (64) @(posedge clk);
+      read_counter(side, CNT_RX_NAK_SCHED, scheduled_again);
+      read_counter(side, CNT_RX_NAK_RETRY, retried_again);
+      quiet = scheduled == scheduled_again && retried == retried_again &&
+          ptm_ref_rx_nak(rx, NAK_LAST_EVENT) < first_read - 32;
+    end
+    if (!quiet) begin
+      tb_error($sformatf("%s: Nak flits still leaving, so they cannot be counted against %s",
+                         side_name(side), "CNT_RX_NAK_SCHED + CNT_RX_NAK_RETRY"));
+      return;
+    end
+    requested = longint'(scheduled) + longint'(retried);
+    sent = ptm_ref_rx_nak(rx, NAK_WIRE);
+    allowance = ptm_ref_rx_nak(rx, NAK_ALLOWANCE);
+    if (trace || sent != requested)
+      $display("%s: %0d Nak flits on RDI, %0d Naks scheduled and %0d retried, %0d may be %s",
+               side_name(side), sent, scheduled, retried, allowance,
+               "withdrawn or cut off");
+    if (sent > requested || sent < requested - allowance)
+      tb_error($sformatf("%s: %0d Nak flits left on RDI, CNT_RX_NAK_SCHED %0d + %s %0d%s",
+                         side_name(side), sent, scheduled, "CNT_RX_NAK_RETRY", retried,
+                         allowance == 0 ? "" : $sformatf(" with %0d withdrawn at most", allowance)));
+  endtask
+
+  // Receive decisions of both adapters, every counter exactly
+  task automatic check_rx_decisions();
+    for (int side = 0; side < 2; side++) begin
+      for (int which = 0; which < RX_DECISIONS; which++) check_rx_counter(side, which);
+      check_nak_flits(side);
+    end
+  endtask
+
   function automatic void check_dllp_latency(int side);
     int late = ptm_ref_late_dllps(model[side]);
     if (late != 0)
@@ -464,6 +556,7 @@ module ptm_tb_top
   task automatic finish(input string test);
     if (!measurements_printed) print_measurements();
     if (!counters_printed) print_counters();
+    check_rx_decisions();
     if (errors == 0) $display("TEST %s PASSED", test);
     else $fatal(1, "TEST %s FAILED with %0d errors", test, errors);
     $finish;
