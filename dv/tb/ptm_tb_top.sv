@@ -468,7 +468,7 @@ module ptm_tb_top
 
   // Reads a receive counter until no event lies within the counter lag of the read. The model then
   // gives one value, or a range where flits met a link reset in the receive pipeline.
-  task automatic check_rx_counter(input int side, input int which);
+  task automatic check_rx_counter(input int side, input int which, inout int ranges);
     chandle rx = model[1-side];
     int index = ptm_ref_rx_counter(which);
     ptm_cnt_e name = ptm_cnt_e'(index);
@@ -483,6 +483,7 @@ module ptm_tb_top
       repeat (40) @(posedge clk);
     end
     counters[side][index] = seen;
+    if (high != low) ranges++;
     if (seen < low || seen > high)
       tb_error($sformatf("%s: %s is %0d, the receive model expects %0d%s", side_name(side),
                          name.name(), seen, low, high == low ? "" : $sformatf(" to %0d", high)));
@@ -519,8 +520,7 @@ module ptm_tb_top
     requested = longint'(scheduled) + longint'(retried);
     sent = ptm_ref_rx_nak(rx, NAK_WIRE);
     allowance = ptm_ref_rx_nak(rx, NAK_ALLOWANCE);
-    if (trace || sent != requested)
-      $display("%s: %0d Nak flits on RDI, %0d Naks scheduled and %0d retried, %0d may be %s",
+    $display("%s: %0d Nak flits on RDI, %0d Naks scheduled and %0d retried, %0d may be %s",
                side_name(side), sent, scheduled, retried, allowance,
                "withdrawn or cut off");
     if (sent > requested || sent < requested - allowance)
@@ -532,7 +532,10 @@ module ptm_tb_top
   // Receive decisions of both adapters, every counter exactly
   task automatic check_rx_decisions();
     for (int side = 0; side < 2; side++) begin
-      for (int which = 0; which < RX_DECISIONS; which++) check_rx_counter(side, which);
+      int ranges = 0;
+      for (int which = 0; which < RX_DECISIONS; which++) check_rx_counter(side, which, ranges);
+      $display("%s: %0d receive-decision counters checked against the model, %0d of them %s",
+               side_name(side), RX_DECISIONS, ranges, "within a range left by a link reset");
       check_nak_flits(side);
     end
   endtask
