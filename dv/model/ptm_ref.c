@@ -698,9 +698,10 @@ int ptm_ref_late_dllps(void *handle) {
 /* receive decisions of the far adapter, from the flits at its RDI input */
 
 static const int rx_counters[PTM_REF_RX_NUM] = {
-    PTM_CNT_RX_CRC_BAD,     PTM_CNT_RX_FLIT_GOOD,     PTM_CNT_RX_FLIT_ACCEPT, PTM_CNT_RX_DUPLICATE,
-    PTM_CNT_RX_GBN_FILL,    PTM_CNT_RX_SEQ_GAP,       PTM_CNT_RX_OUT_OF_WINDOW,
-    PTM_CNT_RX_NOP_SEQ_BAD, PTM_CNT_RX_KIND_RSVD,     PTM_CNT_RX_NAK_SCHED,   PTM_CNT_RX_NAK_RETRY};
+    PTM_CNT_RX_CRC_BAD,       PTM_CNT_RX_FLIT_GOOD,   PTM_CNT_RX_FLIT_ACCEPT, PTM_CNT_RX_DUPLICATE,
+    PTM_CNT_RX_GBN_FILL,      PTM_CNT_RX_SEQ_GAP,     PTM_CNT_RX_OUT_OF_WINDOW,
+    PTM_CNT_RX_NOP_SEQ_BAD,   PTM_CNT_RX_KIND_RSVD,   PTM_CNT_RX_NAK_SCHED,
+    PTM_CNT_RX_NAK_RETRY};
 
 int ptm_ref_rx_counter(int which) {
   return which >= 0 && which < PTM_REF_RX_NUM ? rx_counters[which] : -1;
@@ -708,7 +709,8 @@ int ptm_ref_rx_counter(int which) {
 
 static void rx_count(ptm_ref_rx_t *rx, int which, int64_t cycle) {
   ptm_ref_events_t *log = &rx->events[which];
-  log->items = (ptm_ref_event_t *)grow(log->items, &log->capacity, log->count + 1, sizeof *log->items);
+  log->items =
+      (ptm_ref_event_t *)grow(log->items, &log->capacity, log->count + 1, sizeof *log->items);
   log->items[log->count].cycle = cycle;
   log->items[log->count].open = 0;
   log->count++;
@@ -848,7 +850,9 @@ void ptm_ref_rx_nak_flit(void *handle, int done, int64_t cycle) {
   rx->nak_base = cycle;
 }
 
-void ptm_ref_rx_nak_retry(void *handle, int period) { ((ptm_ref_t *)handle)->rx.nak_period = period; }
+void ptm_ref_rx_nak_retry(void *handle, int period) {
+  ((ptm_ref_t *)handle)->rx.nak_period = period;
+}
 
 void ptm_ref_rx_clear(void *handle, int counter, int64_t cycle) {
   ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;

@@ -521,12 +521,11 @@ module ptm_tb_top
     sent = ptm_ref_rx_nak(rx, NAK_WIRE);
     allowance = ptm_ref_rx_nak(rx, NAK_ALLOWANCE);
     $display("%s: %0d Nak flits on RDI, %0d Naks scheduled and %0d retried, %0d may be %s",
-               side_name(side), sent, scheduled, retried, allowance,
-               "withdrawn or cut off");
+             side_name(side), sent, scheduled, retried, allowance, "withdrawn or cut off");
     if (sent > requested || sent < requested - allowance)
-      tb_error($sformatf("%s: %0d Nak flits left on RDI, CNT_RX_NAK_SCHED %0d + %s %0d%s",
+      tb_error($sformatf("%s: %0d Nak flits left on RDI, CNT_RX_NAK_SCHED %0d + %s %0d, %s %0d",
                          side_name(side), sent, scheduled, "CNT_RX_NAK_RETRY", retried,
-                         allowance == 0 ? "" : $sformatf(" with %0d withdrawn at most", allowance)));
+                         "withdrawn or cut off at most", allowance));
   endtask
 
   // Receive decisions of both adapters, every counter exactly
@@ -535,7 +534,7 @@ module ptm_tb_top
       int ranges = 0;
       for (int which = 0; which < RX_DECISIONS; which++) check_rx_counter(side, which, ranges);
       $display("%s: %0d receive-decision counters checked against the model, %0d of them %s",
-               side_name(side), RX_DECISIONS, ranges, "within a range left by a link reset");
+               side_name(side), RX_DECISIONS, ranges, "against a range");
       check_nak_flits(side);
     end
   endtask
