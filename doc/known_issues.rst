@@ -85,9 +85,27 @@ Weaknesses
   them exactly. DLLP freshness is checked from the cycle a flit's beat 0
   first shows on RDI, with a margin of three cycles for the accept point.
   ACK_SEQ must never step back and must stay within 64 behind and 4 ahead of
-  the flits delivered. The counters of receive decisions (duplicate,
-  go-back-N fill, sequence gap, Naks scheduled) are checked exactly only in
-  directed tests and as nonzero elsewhere.
+  the flits delivered.
+* The reference model judges every flit at each adapter's RDI input, and at
+  the end of every top-level test the ten receive-decision counters, from
+  ``CNT_RX_FLIT_GOOD`` to ``CNT_RX_NAK_SCHED``, must equal its counts. Counter
+  writes and ``rst_n`` restart the counts, so tests that clear counters are
+  checked from the clear on. The specification does not say whether a flit
+  whose beat 1 is taken just before the link state enters Reset is still
+  judged. The model leaves open the decisions on flits whose beat 1 came
+  within 7 cycles of that point (the RDI-to-FDI latency limit of 6 cycles
+  plus one), and the counters are then checked against a range. The design
+  drops such flits uncounted, as ``link_toggle`` at seed 1 shows.
+* Nak retries are not predicted, because the timing of the Nak retry timer
+  is not yet specified. We check only that the Nak flits leaving RDI
+  transmit are no more than ``CNT_RX_NAK_SCHED`` plus ``CNT_RX_NAK_RETRY``,
+  and fewer only by requests the model counts as possibly withdrawn or cut
+  off. Those are a request still open when its Nak episode closed, which the
+  specification lets the adapter send or withdraw, a Nak flit showing on RDI
+  when the link state entered Reset, and one retry for every ``NAK_RETRY``
+  minus 8 cycles since the episode's last Nak started. The last allowance
+  goes once the retry timing is specified. A test that clears only one of
+  the two counters would break this check, and none does.
 * In ``crc_log`` the corrupted flit's SEQ byte happened to arrive intact on
   every seed run, so the log of a CRC-bad flit whose SEQ itself is corrupted
   is not exercised.
