@@ -526,7 +526,10 @@ Link events
        (``CNT_FDI_FLUSH_FLITS`` for the ingress buffer, a partial flit
        included, ``CNT_TX_FLUSH_FLITS`` for unacked flits).
      - Flush beat assembly and DLLP holds. Expected sequence 0, no Nak
-       pending, Nak timers and run counts cleared.
+       pending, Nak timers and run counts cleared. A flit whose beat 1 was
+       sampled at edge B is dropped with no count and no effect if
+       ``fdi_pl_state_sts`` shows Reset or LinkError in the cycle that ends
+       at edge B + 1 or B + 2, that is, before its decision edge.
    * - Active to Retrain
      - Stop starting flits. The output buffer keeps its whole flits, and a
        flit whose beat 0 has left is sent again from beat 0, with the DLP it
@@ -793,7 +796,10 @@ Nak scheduling and Nak retry
 
 Scheduling a Nak opens a Nak episode, is counted in ``CNT_RX_NAK_SCHED`` and
 requests a Nak from the transmit side. The request stays until a flit carrying
-it is started, and exactly that flit has the Nak bit set. The Nak carries
+it is started, and exactly that flit has the Nak bit set. A request that is
+still waiting when its episode closes is withdrawn, so no flit carries it.
+A Nak flit that is still in the output buffer when the link state enters
+Reset is discarded with the buffer. The Nak carries
 ACK_SEQ = expected - 1. While the episode is open, further errors schedule
 nothing. Naks are scheduled only in link state Active.
 
