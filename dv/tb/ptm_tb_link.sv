@@ -28,10 +28,13 @@ module ptm_tb_link
     PHY_ERROR
   } phy_e;
 
+  localparam int HISTORY = 128;
+  localparam int STS_DELAY_BASE = 2;
+
   phy_e phy = PHY_RESET;
   int timer;
-  logic [1:0] history_a[8];
-  logic [1:0] history_b[8];
+  logic [1:0] history_a[HISTORY];
+  logic [1:0] history_b[HISTORY];
   bit beat_one[2];
   ptm_rng rng;
   ptm_channel a_to_b;
@@ -43,6 +46,40 @@ module ptm_tb_link
 
   initial if (!$value$plusargs("RESET_DELAY=%d", reset_delay)) reset_delay = 0;
 
+  // Skew between the two ends' state reports, in cycles, positive when B hears later. It is
+  // drawn from the seed unless +LINK_SKEW=n forces it. A test may call set_skew while both
+  // ends have reported Reset for HISTORY cycles, so that no report is lost or repeated.
+  int skew;
+  bit skew_given;
+
+  initial skew_given = $value$plusargs("LINK_SKEW=%d", skew);
+
+  function automatic void set_skew(int cycles);
+    int late = cycles < 0 ? -cycles : cycles;
+    if (STS_DELAY_BASE + late > HISTORY) $fatal(1, "link skew %0d is beyond the model", cycles);
+    skew = cycles;
+    sts_delay[SIDE_A] = STS_DELAY_BASE + (cycles < 0 ? late : 0);
+    sts_delay[SIDE_B] = STS_DELAY_BASE + (cycles > 0 ? late : 0);
+    $display("cycle %0d: link: state reports reach A after %0d cycles and B after %0d", cycle,
+             sts_delay[SIDE_A], sts_delay[SIDE_B]);
+  endfunction
+
+  // One bit flipped on the wire in beat 0 of the payload flit whose SEQ is flip_seq, once
+  // armed. The CRC is left as it was.
+  int flip_bit[2] = '{-1, -1};
+  logic [7:0] flip_seq[2];
+
+  function automatic beat_t flipped(int side, beat_t data, bit beat1);
+    if (beat1 || flip_bit[side] < 0 || data[1:0] != KIND_PAYLOAD ||
+        data[8*SEQ_BYTE+:8] != flip_seq[side])
+      return data;
+    data[flip_bit[side]] = !data[flip_bit[side]];
+    $display("cycle %0d: channel %s: bit %0d of SEQ %0d flipped", cycle, side_name(side),
+             flip_bit[side], flip_seq[side]);
+    flip_bit[side] = -1;
+    return data;
+  endfunction
+
   initial begin
     a_pl_valid = 1'b0;
     b_pl_valid = 1'b0;
@@ -52,7 +89,7 @@ module ptm_tb_link
     b_pl_trdy = 1'b0;
     a_pl_state_sts = LINK_RESET;
     b_pl_state_sts = LINK_RESET;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < HISTORY; i++) begin
       history_a[i] = LINK_RESET;
       history_b[i] = LINK_RESET;
     end
@@ -76,6 +113,11 @@ module ptm_tb_link
       rng = new(longint'(seed) * 1000 + 5);
       a_to_b = new(SIDE_A);
       b_to_a = new(SIDE_B);
+      if (!skew_given) begin
+        automatic ptm_rng skew_rng = new(longint'(seed) * 1000 + 7);
+        skew = int'(skew_rng.below(7)) - 3;
+      end
+      set_skew(skew);
     end
     previous = phy;
     both_active = a_lp_state_req === LINK_ACTIVE && b_lp_state_req === LINK_ACTIVE;
@@ -127,7 +169,7 @@ module ptm_tb_link
       PHY_ERROR: reported = LINK_ERROR;
       default: reported = LINK_RESET;
     endcase
-    for (int i = 7; i > 0; i--) begin
+    for (int i = HISTORY - 1; i > 0; i--) begin
       history_a[i] = history_a[i-1];
       history_b[i] = history_b[i-1];
     end
@@ -142,8 +184,8 @@ module ptm_tb_link
       a_to_b.flush();
       b_to_a.flush();
     end else begin
-      if (a_lp_valid && a_pl_trdy) a_to_b.push(a_lp_data);
-      if (b_lp_valid && b_pl_trdy) b_to_a.push(b_lp_data);
+      if (a_lp_valid && a_pl_trdy) a_to_b.push(flipped(SIDE_A, a_lp_data, beat_one[SIDE_A]));
+      if (b_lp_valid && b_pl_trdy) b_to_a.push(flipped(SIDE_B, b_lp_data, beat_one[SIDE_B]));
     end
     deliver_a = next_a inside {LINK_ACTIVE, LINK_RETRAIN} &&
         !(next_a == LINK_ACTIVE && a_pl_state_sts != LINK_ACTIVE);

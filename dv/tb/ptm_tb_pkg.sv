@@ -160,7 +160,7 @@ package ptm_tb_pkg;
   bit force_link_error;
   int train_cycles = 16;
   int retrain_cycles = -1;
-  int sts_delay[2] = '{2, 3};
+  int sts_delay[2];  // set by the link model from its skew
 
   // per direction (index = transmitting side): channel faults
   hit_e hit_kind[2];
