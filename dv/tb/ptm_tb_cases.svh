@@ -1233,3 +1233,107 @@
       tb_error($sformatf("%0d link sessions and %0d retrains, expected one and none", phy_session,
                          phy_retrains));
   endtask
+
+  // linkup_restart_beat
+
+  // The cycle each end's link state last entered Active, and the beat it took in that cycle
+  bit restart_beat[2];
+  beat_t restart_data[2];
+  longint restart_cycle[2];
+  longint restart_delivery[2];
+  logic [1:0] restart_previous[2] = '{LINK_RESET, LINK_RESET};
+
+  always @(posedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      if (fdi_pl_state_sts[side] == LINK_ACTIVE && restart_previous[side] != LINK_ACTIVE) begin
+        restart_cycle[side] = cycle;
+        restart_beat[side] = rdi_pl_valid[side] === 1'b1;
+        restart_data[side] = rdi_pl_data[side];
+        restart_delivery[side] = 0;
+      end
+      if (fdi_pl_valid[side] === 1'b1 && restart_delivery[side] == 0)
+        restart_delivery[side] = cycle;
+      restart_previous[side] = fdi_pl_state_sts[side];
+    end
+  end
+
+  // One end hears Active so much later than the other that the early end's first flit waits
+  // on the wire, and its beat 0 arrives in the first cycle of the late end's Active. The beat
+  // counts as beat 0 there, so flit 0 of the session is delivered at once and nothing is lost.
+  task automatic check_restart_beat(input int late, input int unsigned counted[CNT_NUM],
+                                    input int good_before, input int delivered_before);
+    int early = 1 - late;
+    logic [7:0] header = restart_data[late][7:0];
+    read_counters();
+    $display("%s entered Active at cycle %0d with a beat %s: kind %0d, SEQ %0d; first delivery at %0d",
+             side_name(late), restart_cycle[late], restart_beat[late] ? "present" : "absent",
+             header[1:0], restart_data[late][8*SEQ_BYTE+:8], restart_delivery[late]);
+    if (!restart_beat[late] || header[1:0] != KIND_PAYLOAD ||
+        restart_data[late][8*SEQ_BYTE+:8] != 8'd0)
+      tb_error($sformatf("%s: no beat 0 of flit 0 in the first Active cycle, case missed",
+                         side_name(late)));
+    else if (restart_delivery[late] == 0 || restart_delivery[late] > restart_cycle[late] + 7)
+      tb_error($sformatf("%s: flit 0 was not delivered within 6 cycles of its beat 0",
+                         side_name(late)));
+    if (counters[late][CNT_RX_PARTIAL_DROP] != counted[CNT_RX_PARTIAL_DROP] ||
+        counters[late][CNT_RX_CRC_BAD] != counted[CNT_RX_CRC_BAD] ||
+        counters[late][CNT_RX_NAK_SCHED] != counted[CNT_RX_NAK_SCHED])
+      tb_error($sformatf("%s: %0d partial drops, %0d CRC errors, %0d Naks in the session",
+                         side_name(late),
+                         counters[late][CNT_RX_PARTIAL_DROP] - counted[CNT_RX_PARTIAL_DROP],
+                         counters[late][CNT_RX_CRC_BAD] - counted[CNT_RX_CRC_BAD],
+                         counters[late][CNT_RX_NAK_SCHED] - counted[CNT_RX_NAK_SCHED]));
+    if (counters[late][CNT_RX_FLIT_GOOD] - counted[CNT_RX_FLIT_GOOD] !=
+        crc_good_seen[late] - good_before)
+      tb_error($sformatf("%s: %0d CRC-good flits counted, %0d taken at the port", side_name(late),
+                         counters[late][CNT_RX_FLIT_GOOD] - counted[CNT_RX_FLIT_GOOD],
+                         crc_good_seen[late] - good_before));
+    if (counters[late][CNT_RX_FLIT_ACCEPT] - counted[CNT_RX_FLIT_ACCEPT] !=
+        delivered[late] - delivered_before)
+      tb_error($sformatf("%s: %0d flits counted as accepted, %0d delivered", side_name(late),
+                         counters[late][CNT_RX_FLIT_ACCEPT] - counted[CNT_RX_FLIT_ACCEPT],
+                         delivered[late] - delivered_before));
+    for (int side = 0; side < 2; side++) expect_read(side, REG_ERR_STATUS, 0);
+    if (delivered[late] - delivered_before < 500 || delivered[early] == 0)
+      tb_error("too few flits were delivered in the session");
+  endtask
+
+  task automatic restart_session(input int late, input bit first);
+    int skew = rtt / 2 + 24;
+    int unsigned counted[CNT_NUM];
+    int good_before;
+    int delivered_before;
+
+    u_link.set_skew(late == SIDE_B ? skew : -skew);
+    read_counters();
+    counted = counters[late];
+    good_before = crc_good_seen[late];
+    delivered_before = delivered[late];
+
+    // DLLPs wait for the link, so that the first flit from the early end carries SEQ 0
+    dllp_on = '{1'b0, 1'b0};
+    flit_gap_pct = '{10, 10};
+    send(-1, -1);
+    if (first) configure(SIDE_BOTH, 1'b0);
+    else apb_write(REG_CTRL, 1 << CTRL_LINK_EN_BIT);
+    wait_link_up(4000 + skew);
+    dllp_on = '{1'b1, 1'b1};
+    repeat (1500) @(posedge clk);
+    stop_and_drain();
+    if (first) check_counters();
+    check_restart_beat(late, counted, good_before, delivered_before);
+  endtask
+
+  task automatic test_linkup_restart_beat();
+    reset_both();
+    restart_session(SIDE_B, 1'b1);
+
+    // a second session with A late, once every report of the first has drained from the model
+    apb_write(REG_CTRL, 0);
+    wait_link_state(LINK_RESET, 1000);
+    repeat (200) @(posedge clk);
+    restart_session(SIDE_A, 1'b0);
+    if (phy_session != 2 || phy_retrains != 0)
+      tb_error($sformatf("%0d link sessions and %0d retrains, expected two and none", phy_session,
+                         phy_retrains));
+  endtask

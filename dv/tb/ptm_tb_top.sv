@@ -1529,6 +1529,7 @@ module ptm_tb_top
       "status_replay": test_status_replay();
       "clean_status": test_clean_status(1'b0);
       "clean_status_lo": test_clean_status(1'b1);
+      "linkup_restart_beat": test_linkup_restart_beat();
       default: $fatal(1, "unknown test %s", test);
     endcase
     finish(test);
