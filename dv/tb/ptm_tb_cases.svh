@@ -1337,3 +1337,144 @@
       tb_error($sformatf("%0d link sessions and %0d retrains, expected two and none", phy_session,
                          phy_retrains));
   endtask
+
+  // crc_seq_byte, crc_ack_byte
+
+  // B's receive decisions on A's flits from the flipped one to its replayed copy, worked out
+  // at B's RDI input from the window table
+  bit flip_watch;
+  logic [7:0] flip_target;
+  logic [7:0] flip_expected;
+  bit flip_in_second;
+  beat_t flip_in_beat0;
+  int flip_bad;
+  logic [7:0] flip_bad_seq;
+  bit flip_pending;
+  int flip_fill;
+  int flip_duplicates;
+  int flip_copies;
+  bit flip_nak_second;
+  beat_t flip_nak_beat0;
+  bit flip_nak_seen;
+  logic [7:0] flip_nak_ack;
+
+  always @(posedge clk) begin
+    if (fdi_pl_state_sts[SIDE_B] != LINK_ACTIVE) flip_in_second = 1'b0;
+    else if (rdi_pl_valid[SIDE_B] === 1'b1) begin
+      if (!flip_in_second) flip_in_beat0 = rdi_pl_data[SIDE_B];
+      else begin
+        automatic flit_t flit = {rdi_pl_data[SIDE_B], flip_in_beat0};
+        automatic logic [7:0] seq = flit[8*SEQ_BYTE+:8];
+        automatic logic [7:0] distance = seq - flip_expected;
+        if (ptm_ref_crc_ok(flit) == 0) begin
+          if (flip_watch) begin
+            flip_bad++;
+            flip_bad_seq = seq;
+            flip_pending = 1'b1;
+          end
+        end else if (flit[1:0] == KIND_PAYLOAD) begin
+          if (flip_watch && seq == flip_target) flip_copies++;
+          if (distance == 8'd0) begin
+            if (flip_watch && flip_bad > 0 && seq == flip_target) flip_watch = 1'b0;
+            flip_expected++;
+            flip_pending = 1'b0;
+          end else if (distance >= 8'd192) flip_duplicates++;
+          else if (distance < 8'd64 && flip_pending) flip_fill++;
+        end
+      end
+      flip_in_second = !flip_in_second;
+    end
+
+
+    // the first Nak that reaches A with a good CRC once armed
+    if (fdi_pl_state_sts[SIDE_A] != LINK_ACTIVE) flip_nak_second = 1'b0;
+    else if (rdi_pl_valid[SIDE_A] === 1'b1) begin
+      if (!flip_nak_second) flip_nak_beat0 = rdi_pl_data[SIDE_A];
+      else if (flip_watch && !flip_nak_seen && flip_nak_beat0[HDR_NAK_BIT] &&
+               ptm_ref_crc_ok({rdi_pl_data[SIDE_A], flip_nak_beat0}) != 0) begin
+        flip_nak_seen = 1'b1;
+        flip_nak_ack  = flip_nak_beat0[8*ACK_BYTE+:8];
+      end
+      flip_nak_second = !flip_nak_second;
+    end
+  end
+
+  // One bit of the SEQ byte (byte 2) or the ACK_SEQ byte (byte 3) of a payload flit from A is
+  // flipped on the wire. B must log the CRC error with the SEQ as it arrived and the expected
+  // sequence, use nothing else of the flit, Nak once, and take the replayed copy in order.
+  task automatic test_crc_byte(input int field_byte);
+    ptm_rng rng = new(longint'(seed) * 71 + 19 + field_byte);
+    int bit_index = rng.below(8);
+    logic [7:0] arrived_seq;
+    int unsigned log;
+
+    reset_both();
+    apb_write(REG_NAK_RETRY, 1000);
+    apb_write(REG_REPLAY_TIMEOUT, 2000);
+    configure(SIDE_BOTH, 1'b0);
+    wait_link_up();
+    flip_expected = 8'd0;
+    flit_gap_pct = '{10, 30};
+    send(-1, -1);
+    repeat (800 + rng.below(400)) @(posedge clk);
+
+    for (int side = 0; side < 2; side++) expect_read(side, REG_ERR_STATUS, 0);
+    flip_target = 8'(stat(SIDE_A, STAT_WIRE_NEW) + 6);
+    arrived_seq = field_byte == SEQ_BYTE ? flip_target ^ 8'(1 << bit_index) : flip_target;
+    u_link.flip_seq[SIDE_A] = flip_target;
+    u_link.flip_bit[SIDE_A] = 8 * field_byte + bit_index;
+    flip_watch = 1'b1;
+    $display("cycle %0d: bit %0d of byte %0d of A's flit with SEQ %0d will be flipped", cycle,
+             bit_index, field_byte, flip_target);
+    repeat (1500) @(posedge clk);
+    if (u_link.flip_bit[SIDE_A] >= 0) tb_error("the flit to corrupt never left A");
+    if (flip_watch) tb_error("B never accepted the flit that arrived corrupted");
+    stop_and_drain();
+    check_counters();
+
+    // B: the error, its log and the decisions on the flits behind it
+    $display("B took %0d CRC-bad flit (SEQ %0d as received), %0d fill, %0d duplicates, %0d good copies of SEQ %0d",
+             flip_bad, flip_bad_seq, flip_fill, flip_duplicates, flip_copies, flip_target);
+    if (flip_bad != 1 || flip_bad_seq != arrived_seq)
+      tb_error($sformatf("B took %0d CRC-bad flits, the last with SEQ %0d, expected one with %0d",
+                         flip_bad, flip_bad_seq, arrived_seq));
+    if (flip_copies != 1)
+      tb_error($sformatf("%0d CRC-good copies of SEQ %0d reached B, expected the replayed one",
+                         flip_copies, flip_target));
+    expect_counter(SIDE_B, CNT_RX_CRC_BAD, 1);
+    expect_counter(SIDE_B, CNT_RX_NAK_SCHED, 1);
+    expect_counter(SIDE_B, CNT_RX_NAK_RETRY, 0);
+    expect_counter(SIDE_B, CNT_RX_GBN_FILL, flip_fill);
+    expect_counter(SIDE_B, CNT_RX_DUPLICATE, flip_duplicates);
+    expect_counter(SIDE_B, CNT_RX_SEQ_GAP, 0);
+    expect_counter(SIDE_B, CNT_RX_OUT_OF_WINDOW, 0);
+    expect_counter(SIDE_B, CNT_RX_NOP_SEQ_BAD, 0);
+    expect_counter(SIDE_B, CNT_RX_KIND_RSVD, 0);
+    expect_counter(SIDE_B, CNT_RX_PARTIAL_DROP, 0);
+    expect_read(SIDE_B, REG_ERR_STATUS, 1 << ERR_RX_CRC);
+    apb_read(REG_ERR_LOG, log, SIDE_B);
+    $display("B: ERR_LOG %08x", log);
+    if (log != {1'b1, 10'h0, 5'(ERR_RX_CRC), arrived_seq, flip_target})
+      tb_error($sformatf("B: ERR_LOG %08x, expected class %0d, SEQ %0d and expected sequence %0d",
+                         log, ERR_RX_CRC, arrived_seq, flip_target));
+
+    // A: one Nak for the flit before it, one replay, nothing else
+    if (!flip_nak_seen || flip_nak_ack != flip_target - 8'd1)
+      tb_error($sformatf("A's first Nak %s ACK_SEQ %0d, expected %0d",
+                         flip_nak_seen ? "carried" : "never came,", flip_nak_ack,
+                         flip_target - 8'd1));
+    expect_counter(SIDE_A, CNT_REPLAY, 1);
+    expect_counter(SIDE_A, CNT_NAK_NOOP, 0);
+    expect_counter(SIDE_A, CNT_NAK_RETIRED, 0);
+    for (int side = 0; side < 2; side++) begin
+      expect_counter(side, CNT_ACK_BAD, 0);
+      expect_counter(side, CNT_REPLAY_TIMEOUT, 0);
+      expect_counter(side, CNT_RETRAIN_TX, 0);
+      expect_counter(side, CNT_RETRAIN_RX, 0);
+    end
+    expect_counter(SIDE_B, CNT_REPLAY, 0);
+    expect_read(SIDE_A, REG_ERR_STATUS, 0);
+    if (phy_session != 1 || phy_retrains != 0)
+      tb_error($sformatf("%0d link sessions and %0d retrains, expected one and none", phy_session,
+                         phy_retrains));
+  endtask

@@ -1530,6 +1530,8 @@ module ptm_tb_top
       "clean_status": test_clean_status(1'b0);
       "clean_status_lo": test_clean_status(1'b1);
       "linkup_restart_beat": test_linkup_restart_beat();
+      "crc_seq_byte": test_crc_byte(SEQ_BYTE);
+      "crc_ack_byte": test_crc_byte(ACK_BYTE);
       default: $fatal(1, "unknown test %s", test);
     endcase
     finish(test);
