@@ -1478,3 +1478,121 @@
       tb_error($sformatf("%0d link sessions and %0d retrains, expected one and none", phy_session,
                          phy_retrains));
   endtask
+
+  // replay_backpressure, replay_backpressure_macro
+
+  // Every payload flit leaving A's RDI output: a new one leaves its payload CRC (zlib's crc32
+  // over the protocol layer's bytes) under its SEQ, and every later copy must match it.
+  bit copy_watch;
+  bit copy_second;
+  beat_t copy_beat0;
+  logic [7:0] copy_next;
+  int unsigned copy_crc[256];
+  int copies_checked;
+  int copies_bad;
+
+  function automatic int unsigned payload_crc(flit_t flit);
+    flit[4:0] = '0;
+    flit[8*SEQ_BYTE+:8] = '0;
+    flit[8*ACK_BYTE+:8] = '0;
+    flit[8*DLP_BYTE+:64] = '0;
+    return ptm_ref_crc(flit, CRC_COVER_BYTES);
+  endfunction
+
+  always @(posedge clk) begin
+    if (fdi_pl_state_sts[SIDE_A] != LINK_ACTIVE) copy_second = 1'b0;
+    else if (rdi_lp_valid[SIDE_A] === 1'b1 && rdi_pl_trdy[SIDE_A] === 1'b1) begin
+      if (!copy_second) copy_beat0 = rdi_lp_data[SIDE_A];
+      else if (copy_watch && copy_beat0[1:0] == KIND_PAYLOAD) begin
+        automatic flit_t flit = {rdi_lp_data[SIDE_A], copy_beat0};
+        automatic logic [7:0] seq = flit[8*SEQ_BYTE+:8];
+        if (ptm_ref_crc_ok(flit) == 0) begin
+          copies_bad++;
+          tb_error($sformatf("A sent SEQ %0d with CRC %08x, zlib gives %08x", seq,
+                             flit[8*CRC_BYTE+:32], ptm_ref_crc(flit, CRC_COVER_BYTES)));
+        end
+        if (seq == copy_next) begin
+          copy_crc[seq] = payload_crc(flit);
+          copy_next++;
+        end else begin
+          copies_checked++;
+          if (payload_crc(flit) != copy_crc[seq]) begin
+            copies_bad++;
+            tb_error($sformatf("A replayed SEQ %0d with payload CRC %08x, first sent with %08x",
+                               seq, payload_crc(flit), copy_crc[seq]));
+          end
+        end
+      end
+      copy_second = !copy_second;
+    end
+  end
+
+  // A's rdi_pl_trdy is held low from the moment a corrupted flit leaves, so A's output buffer
+  // is full when B's Nak comes back and the replay waits for room. The stall then lasts 0 to
+  // 12 cycles more, so the replay's first read of the retry buffer is used after waits of
+  // every length.
+  task automatic test_replay_backpressure();
+    int rounds = 13;
+    int full_at_nak = 0;
+
+    reset_both();
+    apb_write(REG_NAK_RETRY, 1000);
+    apb_write(REG_REPLAY_TIMEOUT, 2000);
+    configure(SIDE_BOTH, 1'b0);
+    wait_link_up();
+    copy_next = 8'd0;
+    copy_watch = 1'b1;
+    send(-1, -1);
+    repeat (600) @(posedge clk);
+
+    for (int hold = 0; hold < rounds; hold++) begin
+      int replays_before = replays[SIDE_A];
+      int naks_before = naks_seen[SIDE_A];
+      longint stall_start;
+      longint nak_cycle;
+      longint release_cycle;
+      int waited = 0;
+
+      hit_kind[SIDE_A] = HIT_PAYLOAD;
+      hit_fault[SIDE_A] = FAULT_CORRUPT;
+      hit_count[SIDE_A] = 1;
+      wait_hit_made(SIDE_A, 2000, "the CRC error");
+      stall_hold[SIDE_A] = 1'b1;
+      stall_start = cycle;
+
+      while (naks_seen[SIDE_A] == naks_before && waited++ < 1000) @(posedge clk);
+      nak_cycle = cycle;
+      if (fdi_lp_valid[SIDE_A] === 1'b1 && fdi_pl_trdy[SIDE_A] === 1'b0 &&
+          rdi_lp_valid[SIDE_A] === 1'b1 && rdi_pl_trdy[SIDE_A] === 1'b0)
+        full_at_nak++;
+      repeat (hold) @(posedge clk);
+      stall_hold[SIDE_A] = 1'b0;
+      release_cycle = cycle;
+      wait_for(COUNT_REPLAYS, SIDE_A, replays_before + 1, 1000, "the replay");
+      $display("round %0d: stall from cycle %0d, Nak in at %0d, release at %0d, replay at %0d",
+               hold, stall_start, nak_cycle, release_cycle, replay_started[SIDE_A]);
+      if (naks_seen[SIDE_A] == naks_before) tb_error("no Nak reached A during the stall");
+      if (replay_started[SIDE_A] < release_cycle)
+        tb_error("the replay started while rdi_pl_trdy was still low");
+      repeat (400) @(posedge clk);
+    end
+    stop_and_drain();
+    check_counters();
+    $display("%0d replayed copies checked against their first copy, %0d bad", copies_checked,
+             copies_bad);
+    if (full_at_nak != rounds)
+      tb_error($sformatf("A's transmit path was full and stalled at the Nak in %0d of %0d rounds",
+                         full_at_nak, rounds));
+    if (copies_checked < 3 * rounds) tb_error("too few replayed flits were checked");
+    expect_counter(SIDE_A, CNT_REPLAY, rounds);
+    expect_counter(SIDE_B, CNT_RX_CRC_BAD, rounds);
+    expect_counter(SIDE_B, CNT_RX_NAK_SCHED, rounds);
+    for (int side = 0; side < 2; side++) begin
+      expect_counter(side, CNT_REPLAY_TIMEOUT, 0);
+      expect_counter(side, CNT_RX_NAK_RETRY, 0);
+      expect_counter(side, CNT_ACK_BAD, 0);
+    end
+    if (phy_session != 1 || phy_retrains != 0)
+      tb_error($sformatf("%0d link sessions and %0d retrains, expected one and none", phy_session,
+                         phy_retrains));
+  endtask

@@ -1532,6 +1532,7 @@ module ptm_tb_top
       "linkup_restart_beat": test_linkup_restart_beat();
       "crc_seq_byte": test_crc_byte(SEQ_BYTE);
       "crc_ack_byte": test_crc_byte(ACK_BYTE);
+      "replay_backpressure", "replay_backpressure_macro": test_replay_backpressure();
       default: $fatal(1, "unknown test %s", test);
     endcase
     finish(test);
