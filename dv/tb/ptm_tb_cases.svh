@@ -1241,10 +1241,15 @@
   beat_t restart_data[2];
   longint restart_cycle[2];
   longint restart_delivery[2];
+  longint restart_reported[2];
   logic [1:0] restart_previous[2] = '{LINK_RESET, LINK_RESET};
+  logic [1:0] restart_sts_previous[2] = '{LINK_RESET, LINK_RESET};
 
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
+      if (rdi_pl_state_sts[side] == LINK_ACTIVE && restart_sts_previous[side] != LINK_ACTIVE)
+        restart_reported[side] = cycle;
+      restart_sts_previous[side] = rdi_pl_state_sts[side];
       if (fdi_pl_state_sts[side] == LINK_ACTIVE && restart_previous[side] != LINK_ACTIVE) begin
         restart_cycle[side] = cycle;
         restart_beat[side] = rdi_pl_valid[side] === 1'b1;
@@ -1268,6 +1273,9 @@
     $display("%s entered Active at cycle %0d with a beat %s: kind %0d, SEQ %0d; first delivery at %0d",
              side_name(late), restart_cycle[late], restart_beat[late] ? "present" : "absent",
              header[1:0], restart_data[late][8*SEQ_BYTE+:8], restart_delivery[late]);
+    if (restart_cycle[late] != restart_reported[late] + 1)
+      tb_error($sformatf("%s: link state Active at cycle %0d, the physical layer reported it at %0d",
+                         side_name(late), restart_cycle[late], restart_reported[late]));
     if (!restart_beat[late] || header[1:0] != KIND_PAYLOAD ||
         restart_data[late][8*SEQ_BYTE+:8] != 8'd0)
       tb_error($sformatf("%s: no beat 0 of flit 0 in the first Active cycle, case missed",
