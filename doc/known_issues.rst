@@ -81,6 +81,20 @@ Weaknesses
   Active to one end a cycle or more before the other, which the channel
   model never does, so coverage reports that branch of ``ptm_rdi_rx``
   unreached.
+* The testbench checks the timers to within 8 cycles of their programmed
+  values, so an error of a cycle or two in a timer compare is not caught.
+* The channel model reports link states to the two ends up to three cycles
+  apart, drawn from the seed (seeds 1, 2 and 3 give A two cycles late, B one
+  cycle late and B two cycles late), or as ``+LINK_SKEW`` forces it. A skew
+  this small never brings the early end's first beat into the late end's
+  first cycle of Active, because that beat needs about half the round trip
+  plus six cycles to arrive. Only ``linkup_restart_beat`` builds that case,
+  with a skew of half the round trip plus 24 cycles.
+* ``nop_only_retrain`` needs a NOP flit from A to be due when the channel
+  starts corrupting A's flits, and with A's DLLPs stopped that happens only
+  by timing. It passes with B hearing link states one to three cycles after
+  A and fails with no skew or with A late, because A then sends nothing to
+  corrupt. Its list line therefore forces ``+LINK_SKEW=1``.
 * The scoreboard checks some outcomes at the ports rather than predicting
   them exactly. DLLP freshness is checked from the cycle a flit's beat 0
   first shows on RDI, with a margin of three cycles for the accept point.
@@ -109,6 +123,9 @@ Weaknesses
 * In ``crc_log`` the corrupted flit's SEQ byte happened to arrive intact on
   every seed run, so the log of a CRC-bad flit whose SEQ itself is corrupted
   is not exercised.
+  the flits delivered. The counters of receive decisions (duplicate,
+  go-back-N fill, sequence gap, Naks scheduled) are checked exactly only in
+  directed tests and as nonzero elsewhere.
 * The coverage run checks that every cover property in the benches and
   checkers is hit, but no test plan lists the cover points that should
   exist.
@@ -134,3 +151,13 @@ Weaknesses
   transmit path is unloaded. Under ``rdi_pl_trdy`` backpressure, or with a
   backlog in the output buffer, the retried Nak can leave earlier after the
   previous one than ``NAK_RETRY`` + 1 cycles.
+  the bank in between. On a copy of the model whose read data is valid only
+  in the cycle after a read, ``replay_backpressure_macro`` and
+  ``replay_storm_macro`` fail at their first replay at seed 1. The first
+  replayed flit is intact, and from the second one on the protocol bytes of
+  beat 0 differ from the first copy. That fits the prefetch that the
+  microarchitecture describes, with a replayed flit's bank 0 word read ahead
+  of the cycle it is used in.
+* The specification leaves open what timers and thresholds programmed to 0
+  do, and which sequence numbers ``ERR_LOG`` holds for the replay-timeout
+  and retrain classes.
