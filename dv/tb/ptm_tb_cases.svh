@@ -1408,13 +1408,54 @@
   end
 
   // One bit of the SEQ byte (byte 2) or the ACK_SEQ byte (byte 3) of a payload flit from A is
-  // flipped on the wire. B must log the CRC error with the SEQ as it arrived and the expected
-  // sequence, use nothing else of the flit, Nak once, and take the replayed copy in order.
-  task automatic test_crc_byte(input int field_byte);
-    ptm_rng rng = new(longint'(seed) * 71 + 19 + field_byte);
-    int bit_index = rng.below(8);
+  // flipped on the wire, each of the eight bits in turn in an order drawn from the seed. For
+  // each, B must log the CRC error with the SEQ as it arrived and the expected sequence, use
+  // nothing else of the flit, Nak once, and take the replayed copy in order.
+  task automatic flip_one_bit(input int field_byte, input int bit_index);
     logic [7:0] arrived_seq;
     int unsigned log;
+    int waited = 0;
+
+    apb_write(REG_ERR_STATUS, 32'hF_FFFF, SIDE_B);
+    apb_write(REG_ERR_LOG, 0, SIDE_B);
+    flip_bad = 0;
+    flip_copies = 0;
+    flip_nak_seen = 1'b0;
+    flip_target = 8'(stat(SIDE_A, STAT_WIRE_NEW) + 6);
+    arrived_seq = field_byte == SEQ_BYTE ? flip_target ^ 8'(1 << bit_index) : flip_target;
+    u_link.flip_seq[SIDE_A] = flip_target;
+    u_link.flip_bit[SIDE_A] = 8 * field_byte + bit_index;
+    flip_watch = 1'b1;
+    while (flip_watch && waited++ < 2000) @(posedge clk);
+    if (u_link.flip_bit[SIDE_A] >= 0) tb_error("the flit to corrupt never left A");
+    if (flip_watch) tb_error("B never accepted the flit that arrived corrupted");
+    flip_watch = 1'b0;
+    repeat (100) @(posedge clk);
+
+    apb_read(REG_ERR_LOG, log, SIDE_B);
+    $display("bit %0d of byte %0d in SEQ %0d: B took %0d CRC-bad flit with SEQ %0d, then %0d good copy, ERR_LOG %08x, Nak ACK_SEQ %0d",
+             bit_index, field_byte, flip_target, flip_bad, flip_bad_seq, flip_copies, log,
+             flip_nak_ack);
+    if (flip_bad != 1 || flip_bad_seq != arrived_seq)
+      tb_error($sformatf("B took %0d CRC-bad flits, the last with SEQ %0d, expected one with %0d",
+                         flip_bad, flip_bad_seq, arrived_seq));
+    if (flip_copies != 1)
+      tb_error($sformatf("%0d CRC-good copies of SEQ %0d reached B, expected the replayed one",
+                         flip_copies, flip_target));
+    expect_read(SIDE_B, REG_ERR_STATUS, 1 << ERR_RX_CRC);
+    if (log != {1'b1, 10'h0, 5'(ERR_RX_CRC), arrived_seq, flip_target})
+      tb_error($sformatf("B: ERR_LOG %08x, expected class %0d, SEQ %0d and expected sequence %0d",
+                         log, ERR_RX_CRC, arrived_seq, flip_target));
+    if (!flip_nak_seen || flip_nak_ack != flip_target - 8'd1)
+      tb_error($sformatf("A's first Nak %s ACK_SEQ %0d, expected %0d",
+                         flip_nak_seen ? "carried" : "never came,", flip_nak_ack,
+                         flip_target - 8'd1));
+  endtask
+
+  task automatic test_crc_byte(input int field_byte);
+    ptm_rng rng = new(longint'(seed) * 71 + 19 + field_byte);
+    int order[8];
+    int bits = 8;
 
     reset_both();
     apb_write(REG_NAK_RETRY, 1000);
@@ -1422,35 +1463,29 @@
     configure(SIDE_BOTH, 1'b0);
     wait_link_up();
     flip_expected = 8'd0;
+    flip_fill = 0;
+    flip_duplicates = 0;
     flit_gap_pct = '{10, 30};
     send(-1, -1);
     repeat (800 + rng.below(400)) @(posedge clk);
-
     for (int side = 0; side < 2; side++) expect_read(side, REG_ERR_STATUS, 0);
-    flip_target = 8'(stat(SIDE_A, STAT_WIRE_NEW) + 6);
-    arrived_seq = field_byte == SEQ_BYTE ? flip_target ^ 8'(1 << bit_index) : flip_target;
-    u_link.flip_seq[SIDE_A] = flip_target;
-    u_link.flip_bit[SIDE_A] = 8 * field_byte + bit_index;
-    flip_watch = 1'b1;
-    $display("cycle %0d: bit %0d of byte %0d of A's flit with SEQ %0d will be flipped", cycle,
-             bit_index, field_byte, flip_target);
-    repeat (1500) @(posedge clk);
-    if (u_link.flip_bit[SIDE_A] >= 0) tb_error("the flit to corrupt never left A");
-    if (flip_watch) tb_error("B never accepted the flit that arrived corrupted");
+
+    foreach (order[i]) order[i] = i;
+    for (int i = bits - 1; i > 0; i--) begin
+      int j = rng.below(i + 1);
+      int swap = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+    foreach (order[i]) flip_one_bit(field_byte, order[i]);
     stop_and_drain();
     check_counters();
 
-    // B: the error, its log and the decisions on the flits behind it
-    $display("B took %0d CRC-bad flit (SEQ %0d as received), %0d fill, %0d duplicates, %0d good copies of SEQ %0d",
-             flip_bad, flip_bad_seq, flip_fill, flip_duplicates, flip_copies, flip_target);
-    if (flip_bad != 1 || flip_bad_seq != arrived_seq)
-      tb_error($sformatf("B took %0d CRC-bad flits, the last with SEQ %0d, expected one with %0d",
-                         flip_bad, flip_bad_seq, arrived_seq));
-    if (flip_copies != 1)
-      tb_error($sformatf("%0d CRC-good copies of SEQ %0d reached B, expected the replayed one",
-                         flip_copies, flip_target));
-    expect_counter(SIDE_B, CNT_RX_CRC_BAD, 1);
-    expect_counter(SIDE_B, CNT_RX_NAK_SCHED, 1);
+    // B: the decisions on the flits behind each bad one
+    $display("B discarded %0d flits as go-back-N fill and %0d as duplicates", flip_fill,
+             flip_duplicates);
+    expect_counter(SIDE_B, CNT_RX_CRC_BAD, bits);
+    expect_counter(SIDE_B, CNT_RX_NAK_SCHED, bits);
     expect_counter(SIDE_B, CNT_RX_NAK_RETRY, 0);
     expect_counter(SIDE_B, CNT_RX_GBN_FILL, flip_fill);
     expect_counter(SIDE_B, CNT_RX_DUPLICATE, flip_duplicates);
@@ -1459,19 +1494,10 @@
     expect_counter(SIDE_B, CNT_RX_NOP_SEQ_BAD, 0);
     expect_counter(SIDE_B, CNT_RX_KIND_RSVD, 0);
     expect_counter(SIDE_B, CNT_RX_PARTIAL_DROP, 0);
-    expect_read(SIDE_B, REG_ERR_STATUS, 1 << ERR_RX_CRC);
-    apb_read(REG_ERR_LOG, log, SIDE_B);
-    $display("B: ERR_LOG %08x", log);
-    if (log != {1'b1, 10'h0, 5'(ERR_RX_CRC), arrived_seq, flip_target})
-      tb_error($sformatf("B: ERR_LOG %08x, expected class %0d, SEQ %0d and expected sequence %0d",
-                         log, ERR_RX_CRC, arrived_seq, flip_target));
+    expect_counter(SIDE_B, CNT_REPLAY, 0);
 
-    // A: one Nak for the flit before it, one replay, nothing else
-    if (!flip_nak_seen || flip_nak_ack != flip_target - 8'd1)
-      tb_error($sformatf("A's first Nak %s ACK_SEQ %0d, expected %0d",
-                         flip_nak_seen ? "carried" : "never came,", flip_nak_ack,
-                         flip_target - 8'd1));
-    expect_counter(SIDE_A, CNT_REPLAY, 1);
+    // A: one replay per Nak, nothing else
+    expect_counter(SIDE_A, CNT_REPLAY, bits);
     expect_counter(SIDE_A, CNT_NAK_NOOP, 0);
     expect_counter(SIDE_A, CNT_NAK_RETIRED, 0);
     for (int side = 0; side < 2; side++) begin
@@ -1480,7 +1506,6 @@
       expect_counter(side, CNT_RETRAIN_TX, 0);
       expect_counter(side, CNT_RETRAIN_RX, 0);
     end
-    expect_counter(SIDE_B, CNT_REPLAY, 0);
     expect_read(SIDE_A, REG_ERR_STATUS, 0);
     if (phy_session != 1 || phy_retrains != 0)
       tb_error($sformatf("%0d link sessions and %0d retrains, expected one and none", phy_session,
