@@ -154,6 +154,9 @@ Weaknesses
   the bank in between. On a copy of the model whose read data is valid only
   in the cycle after a read, ``replay_backpressure_macro`` and
   ``replay_storm_macro`` fail at their first replay at seed 1. The first
+  the bank in between. In a run by hand on a copy of the model whose read
+  data is valid only in the cycle after a read, ``replay_backpressure_macro``
+  and ``replay_storm_macro`` fail at their first replay at seed 1. The first
   replayed flit is intact, and from the second one on the protocol bytes of
   beat 0 differ from the first copy. That fits the prefetch that the
   microarchitecture describes, with a replayed flit's bank 0 word read ahead
