@@ -28,13 +28,13 @@ module ptm_tb_link
     PHY_ERROR
   } phy_e;
 
-  localparam int HISTORY = 128;
+  localparam int HISTORY = 512;
   localparam int STS_DELAY_BASE = 2;
 
   phy_e phy = PHY_RESET;
   int timer;
-  logic [1:0] history_a[HISTORY];
-  logic [1:0] history_b[HISTORY];
+  logic [1:0] history[HISTORY];
+  int history_at;
   bit beat_one[2];
   ptm_rng rng;
   ptm_channel a_to_b;
@@ -89,10 +89,7 @@ module ptm_tb_link
     b_pl_trdy = 1'b0;
     a_pl_state_sts = LINK_RESET;
     b_pl_state_sts = LINK_RESET;
-    for (int i = 0; i < HISTORY; i++) begin
-      history_a[i] = LINK_RESET;
-      history_b[i] = LINK_RESET;
-    end
+    for (int i = 0; i < HISTORY; i++) history[i] = LINK_RESET;
   end
 
   // link state
@@ -169,14 +166,10 @@ module ptm_tb_link
       PHY_ERROR: reported = LINK_ERROR;
       default: reported = LINK_RESET;
     endcase
-    for (int i = HISTORY - 1; i > 0; i--) begin
-      history_a[i] = history_a[i-1];
-      history_b[i] = history_b[i-1];
-    end
-    history_a[0] = reported;
-    history_b[0] = reported;
-    next_a = history_a[sts_delay[SIDE_A]-1];
-    next_b = history_b[sts_delay[SIDE_B]-1];
+    history_at = (history_at + 1) % HISTORY;
+    history[history_at] = reported;
+    next_a = history[(history_at + HISTORY + 1 - sts_delay[SIDE_A]) % HISTORY];
+    next_b = history[(history_at + HISTORY + 1 - sts_delay[SIDE_B]) % HISTORY];
 
     // channels: beats fly on through Retrain, and any still in flight are lost at the next link-up
     if (phy inside {PHY_RESET, PHY_TRAIN, PHY_ERROR} ||
