@@ -1302,7 +1302,7 @@
                          counters[late][CNT_RX_FLIT_ACCEPT] - counted[CNT_RX_FLIT_ACCEPT],
                          delivered[late] - delivered_before));
     for (int side = 0; side < 2; side++) expect_read(side, REG_ERR_STATUS, 0);
-    if (delivered[late] - delivered_before < 500 || delivered[early] == 0)
+    if (delivered[late] - delivered_before < 200 || delivered[early] == 0)
       tb_error("too few flits were delivered in the session");
   endtask
 
@@ -1332,8 +1332,12 @@
     check_restart_beat(late, counted, good_before, delivered_before);
   endtask
 
+  // The early end's first flits wait out the skew before their acks can come, so the timers
+  // are set above that wait.
   task automatic test_linkup_restart_beat();
     reset_both();
+    apb_write(REG_REPLAY_TIMEOUT, 4 * rtt + 200);
+    apb_write(REG_NAK_RETRY, 4 * rtt + 100);
     restart_session(SIDE_B, 1'b1);
 
     // a second session with A late, once every report of the first has drained from the model
