@@ -47,8 +47,8 @@ module ptm_tb_link
   initial if (!$value$plusargs("RESET_DELAY=%d", reset_delay)) reset_delay = 0;
 
   // Skew between the two ends' state reports, in cycles, positive when B hears later. It is
-  // drawn from the seed unless +LINK_SKEW=n forces it. A test may call set_skew while both
-  // ends have reported Reset for HISTORY cycles, so that no report is lost or repeated.
+  // drawn from the seed unless +LINK_SKEW=n forces it. A test may call set_skew once both ends
+  // have heard Reset for longer than the new delays, so that no report is lost or repeated.
   int skew;
   bit skew_given;
 
