@@ -89,7 +89,9 @@ Weaknesses
   this small never brings the early end's first beat into the late end's
   first cycle of Active, because that beat needs about half the round trip
   plus six cycles to arrive. Only ``linkup_restart_beat`` builds that case,
-  with a skew of half the round trip plus 24 cycles.
+  with a skew of half the round trip plus 24 cycles. No test puts a beat in
+  the first Active cycle after a Retrain, where a half-received flit is
+  dropped in the same cycle.
 * ``nop_only_retrain`` needs a NOP flit from A to be due when the channel
   starts corrupting A's flits, and with A's DLLPs stopped that happens only
   by timing. It passes with B hearing link states one to three cycles after
