@@ -1631,5 +1631,86 @@
     end
     if (phy_session != 1 || phy_retrains != 0)
       tb_error($sformatf("%0d link sessions and %0d retrains, expected one and none", phy_session,
+  // first_cycle
+
+  function automatic void offer_in_reset(input bit on);
+    g_side[0].u_driver.offer_in_reset = on;
+    g_side[1].u_driver.offer_in_reset = on;
+  endfunction
+
+  // Reads ID with the access phase in the first cycle of Active, and checks that the FDI beat
+  // offered since the link went down transfers in that cycle. The adapter's link state follows
+  // rdi_pl_state_sts one cycle late, so the setup phase goes in the cycle the physical layer
+  // first reports Active. Inputs change at the falling edge.
+  task automatic first_active_cycle(input int side, input string after);
+    int waited = 0;
+    @(negedge clk);
+    while (!(rdi_pl_state_sts[side] == LINK_ACTIVE && fdi_pl_state_sts[side] != LINK_ACTIVE) &&
+           waited++ < 20000)
+      @(negedge clk);
+    psel[side] = 1'b1;
+    penable[side] = 1'b0;
+    pwrite[side] = 1'b0;
+    paddr[side] = REG_ID;
+    @(negedge clk);
+    penable[side] = 1'b1;
+    if (fdi_pl_state_sts[side] != LINK_ACTIVE || state_previous[side] == LINK_ACTIVE)
+      tb_error($sformatf("%s: the first Active cycle after %s was missed", side_name(side), after));
+    if (pready[side] !== 1'b1 || prdata[side] !== PTM_ID_VALUE)
+      tb_error($sformatf("%s: read of ID in the first Active cycle after %s gave %08x, pready %b",
+                         side_name(side), after, prdata[side], pready[side]));
+    if (fdi_lp_valid[side] !== 1'b1 || fdi_pl_trdy[side] !== 1'b1)
+      tb_error($sformatf("%s: no FDI beat transferred in the first Active cycle after %s",
+                         side_name(side), after));
+    @(negedge clk);
+    psel[side] = 1'b0;
+    penable[side] = 1'b0;
+  endtask
+
+  // An APB access and an FDI transfer in the first cycle of Active after rst_n of A, rst_n of
+  // B, link enable cleared, LinkError and Retrain. The ingress buffers are empty each time.
+  task automatic test_first_cycle();
+    string after[5] = '{"rst_n of A", "rst_n of B", "link enable cleared", "LinkError",
+                        "Retrain"};
+    bring_up();
+    dllp_on = '{1'b0, 1'b0};
+    offer_in_reset(1'b1);
+    for (int kind = 0; kind < 5; kind++) begin
+      int side = kind % 2;
+      send(20, 20);
+      wait_drained(20000, 1'b0, 200);
+      traffic_on = '{1'b0, 1'b0};
+      $display("cycle %0d: %s", cycle, after[kind]);
+      case (kind)
+        0, 1: begin
+          rst_n[side] <= 1'b0;
+          repeat (8) @(posedge clk);
+          rst_n[side] <= 1'b1;
+          @(posedge clk);
+          configure(side, 1'b0);
+        end
+        2: begin
+          apb_write(REG_CTRL, 0, side);
+          wait_link_state(LINK_RESET, 200);
+          apb_write(REG_CTRL, 1 << CTRL_LINK_EN_BIT, side);
+        end
+        3: begin
+          force_link_error = 1'b1;
+          wait_link_state(LINK_RESET, 200);
+        end
+        default: begin
+          force_retrain = 1'b1;
+          wait_link_state(LINK_RETRAIN, 200);
+        end
+      endcase
+      send(1, 1);
+      first_active_cycle(side, after[kind]);
+      wait_link_up();
+    end
+    offer_in_reset(1'b0);
+    repeat (200) @(posedge clk);
+    stop_and_drain();
+    if (phy_session != 5 || phy_retrains != 1)
+      tb_error($sformatf("%0d link sessions and %0d retrains, expected five and one", phy_session,
                          phy_retrains));
   endtask

@@ -28,6 +28,7 @@ module ptm_tb_fdi_driver
   bit mode;
   bit flit_marker;
   bit beat_one;
+  bit offer_in_reset;
   longint accept0;
   int unsigned dllp_count[SLOTS];
 
@@ -89,9 +90,20 @@ module ptm_tb_fdi_driver
     if (!rst_n || !(state inside {LINK_ACTIVE, LINK_RETRAIN})) begin
       lp_valid <= 1'b0;
       beat_one = 1'b0;
-      have_flit = 1'b0;
       fdi_accept0[SIDE].delete();
       fdi_accept1[SIDE].delete();
+      // beat 0 may wait through link Reset, to transfer in the first cycle of Active
+      if (rst_n && offer_in_reset && traffic_on[SIDE] && flits_left[SIDE] != 0) begin
+        if (!have_flit) begin
+          mode = mode_programmed[SIDE];
+          flit = make_flit(flit_marker);
+          have_flit = 1'b1;
+        end
+        lp_valid <= 1'b1;
+        lp_data  <= flit[BEAT_W-1:0];
+      end else begin
+        have_flit = 1'b0;
+      end
     end else begin
       bit hold;
       hold = lp_valid && !pl_trdy;

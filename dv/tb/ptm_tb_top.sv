@@ -1533,6 +1533,7 @@ module ptm_tb_top
       "crc_seq_byte": test_crc_byte(SEQ_BYTE);
       "crc_ack_byte": test_crc_byte(ACK_BYTE);
       "replay_backpressure", "replay_backpressure_macro": test_replay_backpressure();
+      "first_cycle": test_first_cycle();
       default: $fatal(1, "unknown test %s", test);
     endcase
     finish(test);
