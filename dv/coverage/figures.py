@@ -1,12 +1,16 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point figures from Verilator coverage data."""
+"""Line, branch and cover-point figures from Verilator coverage data, checked against the test plan."""
 import collections
+import os
 import re
 import sys
 
 MEASURED = re.compile(r"rtl/(core|lib)/[^/]+\.sv$")
 ARMS = ("if", "elsif", "else", "case", "cond_then", "cond_else")
 POINT = re.compile(r"C '(.*)' (\d+)$")
+TEST_LISTS = ("dv/tests.list", "dv/unit/tests.list")
+PLAN_COVER = re.compile(r"``([A-Za-z_][\w.\[\]]*)``$")
+PLAN_TEST = re.compile(r"``([a-z0-9_]+(?: [a-z0-9_]+)?)``$")
 
 
 def stop(text):
@@ -44,6 +48,7 @@ def read_points(paths):
     """Points of rtl/core and rtl/lib, summed over instances and builds, and cover points."""
     points = collections.Counter()
     cover = collections.Counter()
+    named = collections.Counter()
     for path in paths:
         ranks = collections.defaultdict(list)
         try:
@@ -66,6 +71,7 @@ def read_points(paths):
             # cover properties are named by label, covergroup bins by group, point and bin
             if page.startswith("v_user"):
                 cover[(source, at, label)] += hits
+                named[fields.get("h", label)] += hits
                 continue
             if page.startswith("v_covergroup"):
                 cover[(source, at, fields.get("h", label))] += hits
@@ -82,7 +88,118 @@ def read_points(paths):
         for (_, source, at, kind, label, span), twins in ranks.items():
             for rank, (_, hits) in enumerate(sorted(twins)):
                 points[(source, at, kind, label, span, rank)] += hits
-    return points, cover
+    return points, cover, named
+
+
+def read_runs(folder):
+    """Cover-point hits per test, from the data file of each run (variant.test.dat)."""
+    runs = {}
+    try:
+        names = sorted(os.listdir(folder))
+    except OSError:
+        stop(f"cannot read {folder}")
+    for name in names:
+        if not name.endswith(".dat"):
+            continue
+        variant, _, test = name[:-len(".dat")].partition(".")
+        bench = re.sub(r"_w\d+$", "", variant)
+        key = test if bench == "top" else f"{bench} {test}"
+        hits = runs.setdefault(key, collections.Counter())
+        for number, line in enumerate(open(os.path.join(folder, name)), 1):
+            match = POINT.match(line.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            if fields.get("page", "").startswith("v_user"):
+                hits[fields.get("h", fields.get("o", ""))] += int(match.group(2))
+    return runs
+
+
+def listed_tests():
+    """Top-level tests by name and unit tests as bench and name, as the plan names them."""
+    tests = set()
+    for path in TEST_LISTS:
+        try:
+            lines = open(path).read().split("\n")
+        except OSError:
+            stop(f"cannot read {path}")
+        for line in lines:
+            words = line.split()
+            if not words or words[0].startswith("#"):
+                continue
+            tests.add(words[0] if path == TEST_LISTS[0] else " ".join(words[:2]))
+    return tests
+
+
+def read_plan(path):
+    """Rows of the plan's list-table with a cover point column, as (row, cover point, tests)."""
+    try:
+        lines = open(path).read().split("\n")
+    except OSError:
+        stop(f"cannot read {path}")
+    tables = []
+    table = None
+    for number, line in enumerate(lines, 1):
+        if line.startswith(".. list-table::"):
+            table = []
+            tables.append(table)
+            continue
+        if table is None:
+            continue
+        if line.startswith("   * - "):
+            table.append([[number, line[7:].strip()]])
+        elif line.startswith("     - ") and table:
+            table[-1].append([number, line[7:].strip()])
+        elif line.startswith("       ") and table and line.strip():
+            table[-1][-1][1] += " " + line.strip()
+        elif line.strip() and not line.startswith("   "):
+            table = None
+    plans = [t for t in tables if t and [cell[1] for cell in t[0]] ==
+             ["Row", "Case", "Cover point", "Tests"]]
+    if len(plans) != 1:
+        stop(f"{path}: expected one table with the columns Row, Case, Cover point and Tests")
+    rows = []
+    for cells in plans[0][1:]:
+        number = cells[0][0]
+        if len(cells) != 4:
+            stop(f"{path}:{number}: row of {len(cells)} cells, expected 4")
+        row, case, point, tests = (cell[1] for cell in cells)
+        match = PLAN_COVER.match(point)
+        names = [PLAN_TEST.match(item.strip()) for item in tests.split(",")]
+        if not row or not case or not match or not all(names):
+            stop(f"{path}:{number}: row not understood, expected a name, a case, one ``cover "
+                 f"point`` and a comma-separated list of ``tests``")
+        rows.append((row, match.group(1), [name.group(1) for name in names]))
+    if not rows:
+        stop(f"{path}: the plan table has no rows")
+    return rows
+
+
+def check_plan(plan_path, named, runs):
+    """Every row's cover point is in the build and hit, and hit by each test the row names."""
+    rows = read_plan(plan_path)
+    tests = listed_tests()
+    problems = []
+    for row, point, names in rows:
+        if point not in named:
+            problems.append(f"{row}: cover point {point} is not in the build")
+            continue
+        if named[point] == 0:
+            problems.append(f"{row}: cover point {point} was never hit")
+        for test in names:
+            if test not in tests:
+                problems.append(f"{row}: test {test} is in no test list")
+            elif test not in runs:
+                problems.append(f"{row}: test {test} left no coverage data")
+            elif runs[test][point] == 0:
+                problems.append(f"{row}: test {test} does not hit {point}")
+    for problem in problems:
+        print(f"test plan {problem}")
+    points = {point for _, point, _ in rows}
+    if not problems:
+        print(f"test plan: {len(rows)} rows, {len(points)} cover points, each hit by the tests "
+              f"its row names")
+    return 1 if problems else 0
 
 
 def percent(hit, total):
@@ -91,8 +208,10 @@ def percent(hit, total):
 
 def main():
     exclusion_path, target, summary_path = sys.argv[1], float(sys.argv[2]), sys.argv[3]
+    plan_path, runs_folder = sys.argv[4], sys.argv[5]
     rules = read_exclusions(exclusion_path)
-    points, cover = read_points(sys.argv[4:])
+    points, cover, named = read_points(sys.argv[6:])
+    runs = read_runs(runs_folder)
     if not points:
         stop("no line or branch points of rtl/core or rtl/lib in the data")
 
@@ -173,8 +292,8 @@ def main():
     if not misses:
         report.append("  none")
     report += ["", "cover points:"]
-    for (source, line, label), hits in sorted(cover.items()):
-        report.append(f"  {source}:{line} {label}: {hits}")
+    for name, hits in sorted(named.items()):
+        report.append(f"  {name}: {hits}")
     if not cover:
         report.append("  none")
     text = "\n".join(report) + "\n"
@@ -204,6 +323,7 @@ def main():
         result = 1
     else:
         print(f"cover points: all {len(cover)} hit")
+    result |= check_plan(plan_path, named, runs)
     return result
 
 

@@ -143,7 +143,8 @@ verilator_coverage --annotate "$build/annotated" --annotate-all --annotate-min 1
   "$build/merged.dat" >"$build/annotate.log" 2>&1 ||
   fail "the coverage data do not annotate, see $build/annotate.log"
 
-python3 dv/coverage/figures.py "$exclusions" 90 "$build/summary.txt" "${variant_data[@]}"
+python3 dv/coverage/figures.py "$exclusions" 90 "$build/summary.txt" doc/test_plan.rst "$build/runs" \
+  "${variant_data[@]}"
 result=$?
 echo "annotated sources: $build/annotated, summary: $build/summary.txt"
 if [ "$failed" -gt 0 ]; then

@@ -1482,7 +1482,7 @@ module ptm_tb_top
       "retrain_fifo": test_retrain_fifo();
       "idle_update_fc": test_idle_update_fc();
       "refresh_nio": test_refresh_nio();
-      "lo_mode": test_lo_mode();
+      "lo_mode", "lo_mode_w32": test_lo_mode();
       "link_error": test_link_error();
       "link_toggle": test_link_toggle();
       "mode_switch": test_mode_switch();
