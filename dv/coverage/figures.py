@@ -71,7 +71,7 @@ def read_points(paths):
             # cover properties are named by label, covergroup bins by group, point and bin
             if page.startswith("v_user"):
                 cover[(source, at, label)] += hits
-                named[fields.get("h", label)] += hits
+                named[hierarchy(fields.get("h", label))] += hits
                 continue
             if page.startswith("v_covergroup"):
                 cover[(source, at, fields.get("h", label))] += hits
@@ -111,7 +111,7 @@ def read_runs(folder):
                 continue
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
             if fields.get("page", "").startswith("v_user"):
-                hits[fields.get("h", fields.get("o", ""))] += int(match.group(2))
+                hits[hierarchy(fields.get("h", fields.get("o", "")))] += int(match.group(2))
     return runs
 
 
@@ -200,6 +200,11 @@ def check_plan(plan_path, named, runs):
         print(f"test plan: {len(rows)} rows, {len(points)} cover points, each hit by the tests "
               f"its row names")
     return 1 if problems else 0
+
+
+def hierarchy(name):
+    # Verilator joins a generate block to the name below it with __DOT__
+    return name.replace("__DOT__", ".")
 
 
 def percent(hit, total):
