@@ -131,6 +131,22 @@ Weaknesses
 * The coverage run checks that every cover property in the benches and
   checkers is hit, but no test plan lists the cover points that should
   exist.
+* No test sends an Ack for a sequence already retired or a Nak for a
+  sequence not yet sent. The channel's aimed faults move ACK_SEQ only ahead
+  (``bad_ack``) or make a Nak behind the acked sequence
+  (``bad_nak_retired``), so the other two inputs of the ``ERR_ACK_BAD`` class
+  are not exercised. The test plan's row B7 is hit by the unsent Ack alone.
+* The receive-hold drop above is covered in the test plan only as its
+  attempt: two DLLPs of a non-replacing row reaching one hold in
+  consecutive flits (row B17). The drop itself is never made.
+* The unit test ``dllp_tx flush`` presents its half DLLP in the same cycle
+  that the link state goes to Reset, so, as we read the bench, the beat is
+  ignored rather than cut off. The cut of a DLLP by a link Reset is made at
+  the top level by ``reset_mid_dllp`` and others (test plan row R12).
+* The top-level cover points of the test plan keep their own trackers of
+  the sequence window, the acks and the DLLP slots at the ports. They only
+  decide cover points and check nothing, and where a DLLP pick meets an
+  accept they may count a fresh fill as a replacement.
 * Verilator inlines the whole top-level testbench into one function, so the
   coverage build compiles the generated model without optimization.
 * The retry unit reads bank 0 ahead of a replayed flit and may use the read

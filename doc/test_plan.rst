@@ -1,0 +1,383 @@
+Test plan
+=========
+
+Patmos-D2D is verified mostly at the top level. The looped testbench joins two
+adapters through a channel model of the physical layer, which delays the
+flits, corrupts them at a set flit error rate, rewrites chosen flits with a
+good CRC and takes the link through Retrain, Reset and LinkError. A protocol
+layer model drives random flits and DLLPs into each adapter's FDI, and a
+scoreboard per direction checks every flit and DLLP on RDI and FDI against the
+C reference model. The reference model computes the CRC with zlib, so the CRC
+of the RTL is checked against an independent implementation.
+
+Two unit benches test the units whose corner cases are hard to reach from
+the ports: the retry unit (``ptm_retry``) and the DLLP store
+(``ptm_dllp_tx``). Each drives its unit's interfaces and compares the outputs
+with a model in the bench. The checkers bound into every unit carry the
+handshake, FIFO and invariant assertions, and they are bound in every test
+of both levels. Three more checks stand beside simulation. ``make formal`` proves
+replay ordering in the retry unit, ``make model`` runs the Murphi models of
+the link protocol and the transmit pipeline, and ``make mutants`` plants
+one-line faults in copies of the RTL and expects a named test to catch each
+one.
+
+
+Cover points
+------------
+
+Each row of the table below is a feature or a bad input that the
+specification or the design review asks for, with the cover point that shows
+it happened and the tests that hit that cover point. A cover point is a
+``cover property`` named as the coverage run reports it, by its hierarchical
+name.
+
+The top-level cover points are in ``dv/tb/ptm_tb_cover.sv``, which is bound
+into ``ptm_tb_top``. They watch the adapter ports and the testbench state
+only, never RTL internals. To tell the cases apart the cover module keeps its
+own small trackers on the ports: the expected sequence and the Nak episode of
+each receiver, the last new SEQ and the acked sequence of each transmitter,
+and the DLLP slots as seen on ``fdi_lp_dllp`` and in the DLP bytes on RDI.
+These trackers only decide cover points. The checking is done by the
+scoreboard and the model. Where a case is visible only by a test's intent,
+the cover point takes its port-visible form. For example, "reset of adapter B
+in mid-traffic" is ``rst_n`` of B falling while ``rst_n`` of A is high and a
+beat has transferred on RDI in both directions in the last 32 cycles.
+
+The unit benches bind their own cover modules, ``ptm_retry_cover`` and
+``ptm_dllp_tx_cover``, which watch the bench's stimulus and model state.
+
+``make coverage`` runs every test of both lists at one seed (``SEED``,
+default 1) and enforces this table. It fails, naming the row, when a row
+cannot be parsed, when its cover point is not in the build or was never hit,
+or when a test the row names is in no list or does not hit the cover point.
+A unit test is named with its bench (``retry nak_mid_replay``). Besides the
+table, the coverage run keeps its own rules: every cover property of the
+benches and checkers is hit, and line and branch coverage of ``rtl/core`` and
+``rtl/lib`` reach 90 %.
+
+Row names follow the sources: B for the "Bad input" table of the
+specification, C for the corner cases of the requirements, R and P for the
+findings of the design review, L for resets in mid-traffic, F for the first
+cycle after a reset, M for the flit modes at both ``DLLP_W`` widths and I for
+the invariants.
+
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 45 28 20
+
+   * - Row
+     - Case
+     - Cover point
+     - Tests
+   * - B1
+     - CRC-bad flit on RDI
+     - ``ptm_tb_top.u_cover.rx_crc_bad``
+     - ``crc_log``, ``replay_storm``, ``seq_wrap``
+   * - B2
+     - CRC-good payload flit ahead by 1 to 63 with no Nak pending
+     - ``ptm_tb_top.u_cover.rx_seq_gap``
+     - ``seq_gap``, ``irq_classes``
+   * - B3
+     - CRC-good payload flit out of window (d in 64 to 191)
+     - ``ptm_tb_top.u_cover.rx_out_of_window``
+     - ``bad_seq_window``, ``irq_classes``
+   * - B4
+     - CRC-good NOP flit with d in 64 to 254
+     - ``ptm_tb_top.u_cover.rx_nop_seq_bad``
+     - ``bad_nop_seq``, ``irq_classes``
+   * - B5
+     - CRC-good flit of reserved kind
+     - ``ptm_tb_top.u_cover.rx_kind_reserved``
+     - ``bad_kind``, ``irq_classes``
+   * - B6
+     - Half-received flit when the beat count restarts or the link state
+       enters Reset
+     - ``ptm_tb_top.u_cover.rx_partial_drop``
+     - ``retrain_fifo``, ``reset_delivery``, ``beat_stall_events``
+   * - B7
+     - Ack for an unsent or retired sequence, Nak for an unsent sequence.
+       The tests make only an Ack for an unsent sequence.
+     - ``ptm_tb_top.u_cover.ack_bad``
+     - ``bad_ack``, ``irq_classes``
+   * - B8
+     - Nak for a sequence already retired
+     - ``ptm_tb_top.u_cover.nak_retired``
+     - ``bad_nak_retired``, ``irq_classes``
+   * - B9
+     - Replay timeout
+     - ``ptm_tb_top.u_cover.replay_timeout``
+     - ``lost_ack``, ``timers``, ``irq_classes``
+   * - B10
+     - Nak run or Nak retry run reaches ``NAK_RUN``, so the adapter requests
+       Retrain
+     - ``ptm_tb_top.u_cover.retrain_request``
+     - ``nak_run_retrain``, ``nop_only_retrain``, ``irq_classes``
+   * - B11
+     - Unclassified DLLP on ``fdi_lp_dllp``
+     - ``ptm_tb_top.u_cover.lp_dllp_unclassified``
+     - ``bad_dllp_tx``, ``regs``, ``dcls_live``, ``irq_classes``
+   * - B12
+     - DLLP for a waiting slot whose row forbids replacement, offered while
+       ``rdi_pl_trdy`` holds the output register
+     - ``ptm_tb_top.u_cover.lp_dllp_drop_no_replace``
+     - ``irq_classes``, ``stress``
+   * - B13
+     - All-zero DLLP on ``fdi_lp_dllp``
+     - ``ptm_tb_top.u_cover.lp_dllp_zero``
+     - ``bad_dllp_tx``, ``irq_classes``
+   * - B14
+     - Optimized_Update_FC with bit 31 set on ``fdi_lp_dllp``
+     - ``ptm_tb_top.u_cover.lp_dllp_ofc_bit31``
+     - ``bad_dllp_tx``, ``irq_classes``
+   * - B15
+     - ``fdi_lp_dllp_ofc`` changing within a DLLP (``DLLP_W`` 16 only)
+     - ``ptm_tb_top.u_cover.lp_dllp_ofc_change``
+     - ``bad_dllp_tx``, ``irq_classes``
+   * - B16
+     - Unclassified received DLLP
+     - ``ptm_tb_top.u_cover.rx_dllp_unclassified``
+     - ``bad_rx_dllp``, ``irq_classes``
+   * - B17
+     - Received DLLP for a waiting hold whose row forbids replacement. Only
+       the attempt is covered: two such DLLPs for one hold in consecutive
+       flits. The drop itself cannot be reached from the ports (see the known
+       issues).
+     - ``ptm_tb_top.u_cover.rx_hold_no_replace_back_to_back``
+     - ``dcls_live``, ``stress``
+   * - B18
+     - DLP flag set over an all-zero DLP
+     - ``ptm_tb_top.u_cover.rx_flag_zero``
+     - ``bad_flag_zero``, ``irq_classes``
+   * - B19
+     - Flit_Marker in the DLP in latency-optimized mode
+     - ``ptm_tb_top.u_cover.rx_lo_dlp_marker``
+     - ``bad_lo_dlp_marker``, ``irq_classes``
+   * - B20
+     - Standard mode, DLP flag set on FDI with DLP bit 31 clear
+     - ``ptm_tb_top.u_cover.fdi_marker_flag_bad``
+     - ``bad_marker_flag``, ``irq_classes``
+   * - B21
+     - Latency-optimized mode, DLP flag set on FDI
+     - ``ptm_tb_top.u_cover.fdi_wrong_mode``
+     - ``bad_wrong_mode``, ``irq_classes``
+   * - B22
+     - APB access outside the map
+     - ``ptm_tb_top.u_cover.apb_slave_error``
+     - ``regs``
+   * - B23
+     - APB access that is not word-aligned
+     - ``ptm_tb_top.u_cover.apb_unaligned``
+     - ``regs``
+   * - B24
+     - APB write to a read-only register (``ID``, ``STATUS``)
+     - ``ptm_tb_top.u_cover.apb_read_only_write``
+     - ``regs``
+   * - C1
+     - A Nak asking for a replay arrives while a replay is in progress
+     - ``ptm_tb_top.u_cover.nak_mid_replay``
+     - ``nak_mid_replay``, ``window``, ``nak_run_retrain``
+   * - C2
+     - The same, at the retry unit's ports
+     - ``ptm_retry_tb.u_cover.nak_during_replay``
+     - ``retry nak_mid_replay``, ``retry nak_run``, ``retry random_a``
+   * - C3
+     - An Update_FC replaces a waiting one while a replayed flit is leaving
+     - ``ptm_tb_top.u_cover.update_fc_replaced_in_replay``
+     - ``fc_replace_replay``, ``replay_storm``, ``window``
+   * - C4
+     - A replay starts at the flit after a Flit_Marker flit
+     - ``ptm_tb_top.u_cover.marker_before_replay``
+     - ``marker_replay``, ``lo_mode``, ``replay_storm``
+   * - C5
+     - A DLLP whose beats on ``fdi_lp_dllp`` are apart, under ``rdi_pl_trdy``
+       backpressure (``DLLP_W`` 16 only)
+     - ``ptm_tb_top.u_cover.lp_dllp_straddle_under_stall``
+     - ``dllp_straddle``, ``backpressure``, ``stress``
+   * - C6
+     - SEQ wraps from 255 to 0 in one session
+     - ``ptm_tb_top.u_cover.seq_wrap``
+     - ``seq_wrap``, ``replay_storm``, ``window``
+   * - C7
+     - SEQ wraps from 255 to 0 within a replay
+     - ``ptm_tb_top.u_cover.seq_wrap_in_replay``
+     - ``seq_wrap``, ``replay_storm``, ``window``
+   * - R1
+     - An Optimized_Update_FC replaces a waiting Update_FC of its slot, or
+       the reverse
+     - ``ptm_tb_top.u_cover.lp_dllp_replaced_other_format``
+     - ``fc_replace_replay``, ``replay_storm``, ``backpressure``
+   * - R2
+     - A Nak that asks for nothing reaches an adapter with no unacked flit
+     - ``ptm_tb_top.u_cover.nak_noop_idle``
+     - ``nop_corrupt_idle``, ``nop_only_retrain``, ``lost_ack``
+   * - R3
+     - A new flit's FDI-to-RDI latency reaches 5 cycles, which the
+       architecture gives for a NOP flit started just ahead of it. The
+       ``latency`` test checks the limit of 6.
+     - ``ptm_tb_top.u_cover.latency_with_nop``
+     - ``latency``, ``smoke``, ``window``
+   * - R4
+     - A DLLP stored while no other waits rides one of the next two flits
+     - ``ptm_tb_top.u_cover.dllp_fresh_in_two_flits``
+     - ``throughput``, ``throughput_w32``, ``idle_update_fc``, ``latency``
+   * - R5
+     - A DLLP accepted into a slot at the edge that picks the same slot
+     - ``ptm_dllp_tx_tb.u_cover.accept_meets_pick``
+     - ``dllp_tx same_cycle``, ``dllp_tx same_cycle_w32``, ``dllp_tx random``
+   * - R6
+     - A DLLP rides a NOP flit while the protocol layer sends no flit
+     - ``ptm_tb_top.u_cover.dllp_on_idle_nop``
+     - ``idle_update_fc``, ``latency``, ``beat_stall``
+   * - R6b
+     - ``fdi_pl_nio_req`` rises
+     - ``ptm_tb_top.u_cover.nio_request``
+     - ``refresh_nio``, ``fc_backpressure``
+   * - R7
+     - Two DLLPs back to back on ``fdi_pl_dllp``
+     - ``ptm_tb_top.u_cover.pl_dllp_back_to_back``
+     - ``throughput``, ``backpressure``
+   * - R8
+     - Retrain while a flit is half sent, which is sent again from beat 0
+     - ``ptm_tb_top.u_cover.half_sent_rewound``
+     - ``retrain_fifo``, ``beat_stall_events``, ``nak_run_retrain``
+   * - R9
+     - One adapter reset alone in mid-traffic
+     - ``ptm_tb_top.u_cover.reset_a_mid_traffic``
+     - ``reset_a``, ``reset_delivery``, ``short_reset``
+   * - R10
+     - A requested Retrain returns to Active and flits are delivered again
+     - ``ptm_tb_top.u_cover.retrain_recovered``
+     - ``nak_run_retrain``, ``nop_only_retrain``, ``irq_classes``
+   * - R11
+     - Optimized_Update_FC with bit 31 set on ``fdi_lp_dllp``
+     - ``ptm_tb_top.u_cover.lp_dllp_ofc_bit31``
+     - ``bad_dllp_tx``, ``irq_classes``
+   * - R12
+     - Link Reset with half a DLLP taken on ``fdi_lp_dllp``
+     - ``ptm_tb_top.u_cover.lp_dllp_cut_by_reset``
+     - ``reset_mid_dllp``, ``reset_delivery``, ``link_error``
+   * - R12b
+     - Link Reset with half a DLLP sent on ``fdi_pl_dllp``
+     - ``ptm_tb_top.u_cover.pl_dllp_cut_by_reset``
+     - ``reset_mid_dllp``, ``reset_delivery``, ``reset_a``
+   * - P1
+     - A NOP flit leaves while the protocol layer holds beat 1 of a flit
+     - ``ptm_tb_top.u_cover.nop_during_beat_stall``
+     - ``beat_stall``, ``beat_stall_events``
+   * - P2
+     - ``rst_n`` rises while the physical layer still reports Active
+     - ``ptm_tb_top.u_cover.short_reset``
+     - ``short_reset``, ``short_reset_b``
+   * - P3
+     - A Retrain request while neither adapter has an unacked flit
+     - ``ptm_tb_top.u_cover.retrain_request_nop_only``
+     - ``nop_only_retrain``
+   * - P4
+     - A DLLP stored during ``rdi_pl_trdy`` backpressure, with no other
+       waiting, rides one of the next two flits
+     - ``ptm_tb_top.u_cover.dllp_fresh_in_two_flits_under_stall``
+     - ``fc_backpressure``, ``fc_backpressure_w32``, ``dllp_straddle``
+   * - P5
+     - An Optimized_Update_FC classified by rows 16 to 31 into the slot of
+       the Update_FC of its type
+     - ``ptm_tb_top.u_cover.ofc_row_shares_slot``
+     - ``rows_32``, ``fc_replace_replay``, ``throughput``
+   * - L1
+     - Reset of adapter A alone, with flits in flight both ways
+     - ``ptm_tb_top.u_cover.reset_a_mid_traffic``
+     - ``reset_a``, ``reset_delivery``, ``short_reset``
+   * - L2
+     - Reset of adapter B alone, with flits in flight both ways
+     - ``ptm_tb_top.u_cover.reset_b_mid_traffic``
+     - ``reset_b``, ``reset_delivery``, ``short_reset_b``
+   * - L3
+     - Link Reset (link enable cleared) with flits in flight both ways
+     - ``ptm_tb_top.u_cover.link_reset_mid_traffic``
+     - ``link_toggle``, ``reset_delivery``, ``reset_mid_dllp``
+   * - L4
+     - LinkError with flits in flight both ways
+     - ``ptm_tb_top.u_cover.link_error_mid_traffic``
+     - ``link_error``, ``reset_delivery``, ``reset_mid_dllp``
+   * - L5
+     - Retrain with flits in flight both ways
+     - ``ptm_tb_top.u_cover.retrain_mid_traffic``
+     - ``nak_run_retrain``, ``beat_stall_events``, ``stress``
+   * - F1
+     - APB access in the first cycle after ``rst_n`` of A rises
+     - ``ptm_tb_top.u_cover.apb_after_reset_a``
+     - ``reset_a``
+   * - F2
+     - APB access in the first cycle after ``rst_n`` of B rises
+     - ``ptm_tb_top.u_cover.apb_after_reset_b``
+     - ``reset_b``
+   * - F3
+     - APB access in the first Active cycle after a link Reset
+     - ``ptm_tb_top.u_cover.apb_after_link_reset``
+     - ``first_cycle``
+   * - F4
+     - APB access in the first Active cycle after a LinkError
+     - ``ptm_tb_top.u_cover.apb_after_link_error``
+     - ``first_cycle``
+   * - F5
+     - APB access in the first Active cycle after a Retrain
+     - ``ptm_tb_top.u_cover.apb_after_retrain``
+     - ``first_cycle``
+   * - F6
+     - FDI transfer in the first Active cycle after a reset of A
+     - ``ptm_tb_top.u_cover.fdi_after_reset_a``
+     - ``first_cycle``
+   * - F7
+     - FDI transfer in the first Active cycle after a reset of B
+     - ``ptm_tb_top.u_cover.fdi_after_reset_b``
+     - ``first_cycle``
+   * - F8
+     - FDI transfer in the first Active cycle after a link Reset
+     - ``ptm_tb_top.u_cover.fdi_after_link_reset``
+     - ``first_cycle``
+   * - F9
+     - FDI transfer in the first Active cycle after a LinkError
+     - ``ptm_tb_top.u_cover.fdi_after_link_error``
+     - ``first_cycle``
+   * - F10
+     - FDI transfer in the first Active cycle after a Retrain
+     - ``ptm_tb_top.u_cover.fdi_after_retrain``
+     - ``first_cycle``, ``beat_stall_events``
+   * - M1
+     - Standard mode at ``DLLP_W`` 16: a Flit_Marker flit accepted
+     - ``ptm_tb_top.u_cover.g_w16.standard_marker_delivered``
+     - ``smoke``, ``marker_replay``, ``replay_storm``
+   * - M2
+     - Latency-optimized mode at ``DLLP_W`` 16: a flit with a Flit_Marker
+       accepted
+     - ``ptm_tb_top.u_cover.g_w16.lo_marker_delivered``
+     - ``lo_mode``, ``clean_status_lo``, ``mode_switch``
+   * - M3
+     - Standard mode at ``DLLP_W`` 32: a Flit_Marker flit accepted
+     - ``ptm_tb_top.u_cover.g_w32.standard_marker_delivered``
+     - ``fc_backpressure_w32``
+   * - M4
+     - Latency-optimized mode at ``DLLP_W`` 32: a flit with a Flit_Marker
+       accepted
+     - ``ptm_tb_top.u_cover.g_w32.lo_marker_delivered``
+     - ``lo_mode_w32``, ``stress_w32``
+   * - I1
+     - Exactly-once delivery: a duplicate payload flit is discarded
+     - ``ptm_tb_top.u_cover.rx_duplicate``
+     - ``lost_ack``, ``window``, ``seq_wrap``
+   * - I2
+     - In-order delivery: a flit behind a lost one is discarded as go-back-N
+       fill
+     - ``ptm_tb_top.u_cover.rx_gbn_fill``
+     - ``replay_storm``, ``seq_wrap``, ``fc_replace_replay``
+   * - I3
+     - Slot freshness: a waiting DLLP is replaced by a newer one
+     - ``ptm_tb_top.u_cover.lp_dllp_replaced``
+     - ``fc_replace_replay``, ``rows_32``, ``replay_storm``
+   * - I4
+     - No NOP on ``fdi_pl_dllp``: a CRC-good flit arrives with a NOP DLLP
+     - ``ptm_tb_top.u_cover.rx_nop_dllp``
+     - ``smoke``, ``latency``, ``dcls_live``
+
+Every row is hit today. The cases that the table cannot show, because no
+test makes them or the ports cannot reach them, are in the known issues list.
