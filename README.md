@@ -48,8 +48,9 @@ conformance.
   includes.
 
 The specification is in `doc/interface.rst`, the microarchitecture in
-`doc/architecture.rst`, the design review in `doc/design_review.rst` and the
-open points in `doc/known_issues.rst`.
+`doc/architecture.rst`, the design review in `doc/design_review.rst`, the
+test plan with its cover points in `doc/test_plan.rst` and the open points in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -97,7 +98,7 @@ the step each one runs.
 | `dv/` | C reference model, looped testbench, unit testbenches, test lists, coverage and mutant scripts |
 | `formal/` | replay-ordering proof of the retry unit |
 | `model/` | Murphi models of the link protocol and the transmit pipeline |
-| `doc/` | specification, architecture, design review, known issues |
+| `doc/` | specification, architecture, design review, test plan, known issues |
 | `sw/` | C register header |
 | `syn/` | timing constraints |
 | `tools/` | tool adapters and their notes |
