@@ -1631,6 +1631,9 @@
     end
     if (phy_session != 1 || phy_retrains != 0)
       tb_error($sformatf("%0d link sessions and %0d retrains, expected one and none", phy_session,
+                         phy_retrains));
+  endtask
+
   // first_cycle
 
   function automatic void offer_in_reset(input bit on);
