@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top ptm_retry_formal ptm_pkg.sv ptm_crc_pkg.sv ptm_ingress_if.sv ptm_txbeat_if.sv ptm_pick_if.sv ptm_ack_if.sv ptm_rxflit_if.sv ptm_ctrl_if.sv ptm_event_if.sv ptm_ram_1rw.sv ptm_fifo.sv ptm_retry.sv ptm_retry_formal.sv
+read_slang -D FORMAL --top ptm_retry_formal ptm_pkg.sv ptm_crc_pkg.sv ptm_ingress_if.sv ptm_txbeat_if.sv ptm_pick_if.sv ptm_ack_if.sv ptm_rxflit_if.sv ptm_ctrl_if.sv ptm_event_if.sv ptm_ram_1rw.sv ptm_fifo.sv ptm_retry.sv ptm_retry_formal.sv
 prep -top ptm_retry_formal
 
 [files]

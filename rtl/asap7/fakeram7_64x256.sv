@@ -10,16 +10,32 @@ module fakeram7_64x256 (
 
   localparam int WORDS = 64;
 
-  logic [255:0] storage[WORDS];
+  localparam int NOISE_WORDS = 8;
+
+  logic [255:0] storage [WORDS];
+  logic [255:0] read_q;
+  logic         fresh_q;
+  logic [255:0] noise_q;
 
   // write
   always_ff @(posedge clk) begin
     if (ce_in && we_in) storage[addr_in] <= wd_in;
   end
 
-  // read, output holds through writes and idle cycles
+  // read
   always_ff @(posedge clk) begin
-    if (ce_in && !we_in) rd_out <= storage[addr_in];
+    if (ce_in && !we_in) read_q <= storage[addr_in];
   end
+
+  // The platform's views promise read data only in the cycle after a read. In every other
+  // cycle we drive the last word with every byte flipped somewhere, different in each cycle.
+  always_ff @(posedge clk) begin
+    fresh_q <= ce_in && !we_in;
+    for (int w = 0; w < NOISE_WORDS; w++) begin
+      noise_q[32*w+:32] <= $urandom | 32'h0101_0101;
+    end
+  end
+
+  assign rd_out = fresh_q ? read_q : read_q ^ noise_q;
 
 endmodule

@@ -37,15 +37,44 @@ module ptm_ram_1rw #(
   end else begin : g_array
 
     logic [WIDTH-1:0] storage[DEPTH];
+    logic [WIDTH-1:0] read_q;
 
     always_ff @(posedge clk) begin
       if (en && we) storage[addr] <= wdata;
     end
 
-    // read data holds until the next read, as the macro does
     always_ff @(posedge clk) begin
-      if (en && !we) rdata <= storage[addr];
+      if (en && !we) read_q <= storage[addr];
     end
+
+    // Read data is promised only in the cycle after the read, as with the macro. The models
+    // therefore scramble it in every other cycle, so that a design relying on it holding fails.
+`ifdef FORMAL
+    logic fresh_q;
+
+    always_ff @(posedge clk) begin
+      fresh_q <= en && !we;
+    end
+
+    assign rdata = fresh_q ? read_q : ~read_q;
+`elsif SYNTHESIS
+    assign rdata = read_q;
+`else
+    localparam int NOISE_WORDS = (WIDTH + 31) / 32;
+
+    logic                      fresh_q;
+    logic [32*NOISE_WORDS-1:0] noise_q;
+
+    // every byte of the noise is nonzero, so stale data never matches by chance
+    always_ff @(posedge clk) begin
+      fresh_q <= en && !we;
+      for (int w = 0; w < NOISE_WORDS; w++) begin
+        noise_q[32*w+:32] <= $urandom | 32'h0101_0101;
+      end
+    end
+
+    assign rdata = fresh_q ? read_q : read_q ^ noise_q[WIDTH-1:0];
+`endif
 
   end
 
