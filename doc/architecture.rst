@@ -198,10 +198,16 @@ cycle, and one port per bank is enough:
 
 * A new flit writes bank 0 in the cycle it starts and bank 1 in the next.
 * A replay reads bank 0 a cycle ahead (the prefetch), at the replay pointer
-  it will have in the next cycle, so the data is ready when the replayed flit
-  starts, even right after a retirement has moved the pointer. Bank 1 is read
-  in the start cycle for beat 1 in the next. ``ptm_ram_1rw`` holds read data
-  until the next read.
+  it will have in the next cycle, and does so again in every cycle until its
+  last flit starts. The data is then ready whenever the replayed flit can
+  start, also right after a retirement has moved the pointer or while the
+  start waits for a credit. Bank 1 is read in the start cycle for beat 1 in
+  the next.
+* Read data is used only in the cycle right after its read. The platform's
+  macro views promise nothing beyond that cycle, so the simulation models of
+  the macro and of the plain array scramble the output in every cycle that
+  does not follow a read, and the proof build inverts it. The checker asserts
+  the rule for both banks.
 * New flits and replays never overlap, because the arbiter serves a replay
   to its end before it starts a new flit.
 

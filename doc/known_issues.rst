@@ -179,6 +179,10 @@ Weaknesses
   beat 0 differ from the first copy. That fits the prefetch that the
   microarchitecture describes, with a replayed flit's bank 0 word read ahead
   of the cycle it is used in.
+* No directed test starts a replay while the output buffer is full and
+  ``rdi_pl_trdy`` is held low. The top-level ``backpressure`` test sees no
+  replay at seed 1. A replay that waits for a credit is reached in the random
+  retry unit tests, which drop credit at random.
 * The specification leaves open what timers and thresholds programmed to 0
   do, and which sequence numbers ``ERR_LOG`` holds for the replay-timeout
   and retrain classes.

@@ -1,7 +1,8 @@
 // Assertions on the retry arbiter, sequence state and replay order, bound into every ptm_retry
 module ptm_retry_checker #(
     parameter int DEPTH = ptm_pkg::RETRY_DEPTH,
-    parameter int SEQ_W = ptm_pkg::SEQ_W
+    parameter int SEQ_W = ptm_pkg::SEQ_W,
+    parameter int IDX_W = $clog2(DEPTH)
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -27,7 +28,14 @@ module ptm_retry_checker #(
     input logic               [SEQ_W-1:0] replay_seq,
     input logic                           replay_jump,
     input logic                           start_new,
-    input logic                           start_replay
+    input logic                           start_replay,
+    input logic                           beat1_replay,
+    input logic                           bank0_en,
+    input logic                           bank0_we,
+    input logic               [IDX_W-1:0] bank0_addr,
+    input logic                           bank1_en,
+    input logic                           bank1_we,
+    input logic               [IDX_W-1:0] bank1_addr
 );
 
   import ptm_pkg::LINK_RESET;
@@ -46,6 +54,11 @@ module ptm_retry_checker #(
   logic [SEQ_W-1:0] last_seq_q;
   logic             have_last_q;
   logic             jumped_q;
+  logic             bank0_read_q;
+  logic [IDX_W-1:0] bank0_addr_q;
+  logic             bank1_read_q;
+  logic [IDX_W-1:0] bank1_addr_q;
+  logic [IDX_W-1:0] replay_entry_q;
 
   assign flush = (state == LINK_RESET);
   assign start_payload = start_new || start_replay;
@@ -72,6 +85,15 @@ module ptm_retry_checker #(
         jumped_q <= jumped_q || replay_jump;
       end
     end
+  end
+
+  // bank reads and the replay entry, one cycle back
+  always_ff @(posedge clk) begin
+    bank0_read_q   <= bank0_en && !bank0_we;
+    bank0_addr_q   <= bank0_addr;
+    bank1_read_q   <= bank1_en && !bank1_we;
+    bank1_addr_q   <= bank1_addr;
+    replay_entry_q <= replay_seq[IDX_W-1:0];
   end
 
   // ingress handshake
@@ -144,6 +166,15 @@ module ptm_retry_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) flush |=>
       next_seq == '0 && acked == '1 && !replay_active);
 
+  // retry banks: read data is used only in the cycle after a read of its entry
+  bank0_read_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) start_replay |->
+      bank0_read_q && bank0_addr_q == replay_seq[IDX_W-1:0]);
+
+  bank1_read_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) beat1_replay |->
+      bank1_read_q && bank1_addr_q == replay_entry_q);
+
   // order between replays
   payload_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) start_payload && have_last_q && !jumped_q |->
@@ -177,7 +208,14 @@ bind ptm_retry ptm_retry_checker #(
     .unacked      (unacked_q),
     .replay_active(replay_q),
     .replay_seq   (replay_seq_q),
-    .replay_jump  (replay_jump),
+    .replay_jump  (replay_starts || replay_overtaken),
     .start_new    (start_new),
-    .start_replay (start_replay)
+    .start_replay (start_replay),
+    .beat1_replay (finish_beat1 && src_q == SRC_REPLAY),
+    .bank0_en     (bank0_en),
+    .bank0_we     (start_new),
+    .bank0_addr   (bank0_addr),
+    .bank1_en     (bank1_en),
+    .bank1_we     (bank1_we),
+    .bank1_addr   (bank1_addr)
 );

@@ -2,7 +2,8 @@
 // Every two cycles we start one whole flit: a pending replay first, then a complete new flit
 // while fewer than DEPTH are unacked, then an adapter NOP flit when one is due. New flits are
 // written into the two beat banks at SEQ mod DEPTH, and a replay reads them back one beat per
-// cycle, with the bank 0 read done a cycle ahead so that the SRAM latency never shows on txbeat.
+// cycle. Bank 0 is read a cycle ahead, and again in every cycle the replay waits, so the SRAM
+// latency never shows on txbeat and read data is used only in the cycle after its read.
 module ptm_retry #(
     parameter int DEPTH  = ptm_pkg::RETRY_DEPTH,
     parameter int SEQ_W  = ptm_pkg::SEQ_W,
@@ -91,14 +92,12 @@ module ptm_retry #(
   logic                    replay_d;
   logic      [  SEQ_W-1:0] replay_seq_d;
   logic                    prefetch_ok_q;
-  logic                    prefetch_keep;
   logic                    prefetch_read;
   logic      [  SEQ_W-1:0] replay_restart_seq;
   logic      [  SEQ_W-1:0] ack_to_replay;
   logic                    replay_last;
   logic                    replay_overtaken;
   logic                    replay_starts;
-  logic                    replay_jump;
   logic                    timeout_replay;
 
   // timers and Nak run
@@ -198,7 +197,6 @@ module ptm_retry #(
   assign replay_overtaken = replay_q && retire && !ack_to_replay[SEQ_W-1];
   assign replay_last = (replay_seq_q == last_q);
   assign replay_restart_seq = (retire ? ack.rx_seq : acked_q) + SEQ_ONE;
-  assign replay_jump = replay_starts || replay_overtaken;
 
   always_comb begin
     replay_d     = replay_q;
@@ -215,10 +213,11 @@ module ptm_retry #(
     end
   end
 
-  // Bank 0 is read at the pointer the replay will have next cycle, so that beat 0 of the next
-  // replayed flit is ready even when acks keep moving the pointer every cycle.
-  assign prefetch_keep = prefetch_ok_q && !replay_jump && !start_replay;
-  assign prefetch_read = replay_d && !prefetch_keep && !start_new && !flush;
+  // Bank 0 is read in every cycle of a replay at the pointer the replay will have next cycle,
+  // because the macro keeps its read data for one cycle only. The bank takes no write during a
+  // replay, so rereading while a start waits for credit is safe. Credit stays out of the enable
+  // to keep it off the SRAM pins, and the read past the last flit does no harm.
+  assign prefetch_read = (replay_q || replay_starts) && !start_new && !flush;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -238,7 +237,7 @@ module ptm_retry #(
 
       replay_q      <= replay_d;
       replay_seq_q  <= replay_seq_d;
-      prefetch_ok_q <= prefetch_keep || prefetch_read;
+      prefetch_ok_q <= prefetch_read;
 
       if (!active || (unacked_q == '0) || retire || replay_starts || replay_expired) begin
         replay_timer_q <= '0;
@@ -322,7 +321,7 @@ module ptm_retry #(
   assign unused_ingress = ^{in.head_valid, in.head_beat};
 
   // retry banks
-  // Bank 0 is written when a new flit starts and read ahead while a replay waits; bank 1 is
+  // Bank 0 is written when a new flit starts and read ahead in every replay cycle. Bank 1 is
   // read when a replayed flit starts and written in the second beat of a new one.
   assign bank0_en = start_new || prefetch_read;
   assign bank0_addr = start_new ? next_q[IDX_W-1:0] : replay_seq_d[IDX_W-1:0];
