@@ -102,10 +102,13 @@ module ptm_retry #(
 
   // timers and Nak run
   logic      [TIMER_W-1:0] replay_timer_q;
+  logic                    timer_on;
+  logic                    timer_restart;
   logic                    replay_expired;
   logic      [TIMER_W-1:0] ack_timer_q;
   logic                    ack_due;
   logic      [        7:0] nak_run_q;
+  logic                    run_on;
   logic                    run_step;
   logic                    run_at_limit;
   logic                    first_at_limit;
@@ -179,10 +182,13 @@ module ptm_retry #(
   assign unacked_retired = retire ? last_q - ack.rx_seq : unacked_q;
   assign unacked_d = unacked_retired + SEQ_W'(start_new);
 
-  // replay timer
-  assign replay_expired = (replay_timer_q >= ctrl.cfg.replay_timeout);
+  // replay timer, off at REPLAY_TIMEOUT 0
+  assign timer_on = (ctrl.cfg.replay_timeout != '0);
+  assign replay_expired = timer_on && (replay_timer_q >= ctrl.cfg.replay_timeout);
   assign timeout_replay = active && replay_expired && (unacked_q != '0) && !retire && !replay_q
       && !nak_replay && !nak_behind;
+  assign timer_restart = !active || !timer_on || (unacked_q == '0) || retire || replay_starts
+      || replay_expired;
 
   // Every restart begins at the oldest unacked flit after this cycle's retirement. No new flit
   // can start in a cycle that returns to Active or moves a running replay, so unacked_retired
@@ -239,7 +245,7 @@ module ptm_retry #(
       replay_seq_q  <= replay_seq_d;
       prefetch_ok_q <= prefetch_read;
 
-      if (!active || (unacked_q == '0) || retire || replay_starts || replay_expired) begin
+      if (timer_restart) begin
         replay_timer_q <= '0;
       end else begin
         replay_timer_q <= replay_timer_q + 1'b1;
@@ -247,12 +253,13 @@ module ptm_retry #(
     end
   end
 
-  // Nak run and retrain request
+  // Nak run and retrain request, off at NAK_RUN 0
+  assign run_on = (ctrl.cfg.nak_run != '0);
   assign run_step = nak_replay || (nak_behind && (unacked_q != '0)) || timeout_replay;
   // Both limit compares come from flops, so a retirement only selects between them.
   assign run_at_limit = (nak_run_q + 8'd1 >= ctrl.cfg.nak_run);
   assign first_at_limit = (ctrl.cfg.nak_run <= 8'd1);
-  assign retrain_fire = active && !retrain_wait_q && run_step
+  assign retrain_fire = active && run_on && !retrain_wait_q && run_step
       && (retire ? first_at_limit : run_at_limit);
 
   always_ff @(posedge clk) begin
@@ -262,6 +269,8 @@ module ptm_retry #(
     end else if (retrain_wait_q || retrain_fire) begin
       nak_run_q      <= '0;
       retrain_wait_q <= 1'b1;
+    end else if (!run_on) begin
+      nak_run_q <= '0;
     end else begin
       nak_run_q <= (retire ? '0 : nak_run_q) + 8'(run_step);
     end
