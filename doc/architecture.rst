@@ -236,6 +236,54 @@ during a replay is ignored.
 The Nak run counts Naks that replay and timeouts since the last retirement.
 When it reaches ``NAK_RUN`` the unit pulses ``retrain_req`` and holds the
 count at zero until the link leaves Active, so one run gives one Retrain.
+``REPLAY_TIMEOUT`` = 0 holds the replay timer cleared and ``NAK_RUN`` = 0
+holds the count at zero, so each turns its source off.
+
+Timers at the unit's interfaces
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench drives ``ack`` and ``txbeat.credit`` itself, so here the
+rules are in cycles of the unit. A signal is high "in cycle c" when the edge
+that ends c samples it high. The event record shows each event in the cycle
+after the one it happened in. At the ports, the receive path puts a flit's
+ack fields on ``ack`` in the cycle that ends at edge E + 3, E being the edge
+that samples its beat 1 on ``rdi_pl_data``, and a flit issued in the cycle
+that ends at edge X is first driven on ``rdi_lp_data`` after edge X + 3 when
+the output register is free. These two offsets turn the rules below into
+those of the interface specification.
+
+*Ack delay.* With ``ACK_DELAY`` = D, a NOP flit is due for the ack in cycle
+c when ``ack.ack_owed`` is high in c and in each of the D cycles before it,
+and ``txbeat.issue`` is low in those D cycles. If ``ack_owed`` rises in cycle
+c and nothing else starts, the NOP flit issues in cycle c + D at the
+earliest, and in c itself at D = 0. Issue also needs ``credit`` high, no
+issue in the cycle before, no pending replay and no complete new flit. The
+count saturates at 65,535.
+
+*Replay timer.* The timer restarts in every cycle in which the link state is
+not Active, no flit is unacked, ``REPLAY_TIMEOUT`` is 0, an ack or Nak on
+``ack`` retires flits, a replay starts or the timer expires. With
+``REPLAY_TIMEOUT`` = T of 1 or more and c the last such cycle, it expires in
+cycle c + T + 1. The expiry starts a timeout replay in that cycle, unless the
+same cycle retires flits or has a Nak that starts a replay, or a replay is
+running. A replay runs from the cycle after its start to the cycle in which
+its last flit issues. The first replayed flit issues in cycle c + T + 2 when
+it can. For example:
+
+* A new flit issued in cycle s while none was unacked gives a timeout replay
+  issued in s + T + 2.
+* An ack in cycle r that retires some but not all flits gives r + T + 2.
+* A replay that starts in cycle r gives r + T + 2, unless it is still
+  running in r + T + 1. Its own first flit issues in r + 1 when it can.
+
+*Nak run.* A step is a Nak that starts a replay (in the window, or behind
+``acked`` with flits unacked) or a timeout replay. In a step cycle the count
+becomes 1 if the same cycle retires flits and count + 1 otherwise, and a
+retirement without a step clears it. When the new count is ``NAK_RUN`` or
+more, ``retrain_req`` shows in the event record in the next cycle, the count
+clears, and no further request comes until the link state leaves Active. The
+step's replay starts as usual. With ``NAK_RUN`` = 0 the count is held at zero
+and no request is made.
 
 CRC
 ~~~

@@ -576,13 +576,37 @@ most, in this priority order:
 #. A NOP flit, if one is due.
 
 A NOP flit is due when a Nak is requested, when an ack has been owed for
-``ACK_DELAY`` cycles with no flit started, when a DLLP is waiting in a slot, or after a Nak that
-asked for nothing (see the ack and Nak table). A NOP flit may start while beat
-0 of a new flit is held and its beat 1 has not arrived, so a protocol layer
-that stalls between beats never holds up acks, Naks or DLLPs. Flits are
-started only in link state Active and only when the output buffer has room for
-them, so ``rdi_pl_trdy`` backpressure stops new starts without losing
-anything.
+``ACK_DELAY`` cycles with no flit started, when a DLLP is waiting in a slot,
+or after a Nak that asked for nothing (see the ack and Nak table). A NOP flit
+may start while beat 0 of a new flit is held and its beat 1 has not arrived,
+so a protocol layer that stalls between beats never holds up acks, Naks or
+DLLPs. Flits are started only in link state Active and only when the output
+buffer has room for them, so ``rdi_pl_trdy`` backpressure stops new starts
+without losing anything.
+
+The timing rules here and under `Ack, Nak, replay and retrain`_ count clock
+edges at the ports. A flit "driven after edge t" has its beat 0 first driven
+on ``rdi_lp_valid`` and ``rdi_lp_data`` after edge t. Each rule assumes that
+the transmit path is free when the flit could start, and each of these adds
+cycles:
+
+* A flit that started in the cycle before, because a start takes two cycles.
+  This adds one cycle.
+* No room in the output buffer, which holds four flits. The start waits until
+  a flit has left.
+* A beat in the RDI output register that ``rdi_pl_trdy`` has not yet taken.
+* A pending replay or a complete new flit, which starts first. It also
+  carries the ack, so a NOP flit that was due for the ack alone is no longer
+  needed.
+
+With ``ACK_DELAY`` = D, let E be the edge that samples on ``rdi_pl_data``
+beat 1 of the accepted or duplicate payload flit that makes an ack owed.
+Unless another flit starts first and carries the ack, a NOP flit carrying it
+is driven after edge E + D + 6. Further flits that arrive while the ack is owed do not restart
+the count. ``ACK_DELAY`` = 0 adds no wait, so the NOP flit is driven after
+E + 6, and ``ACK_DELAY`` = 1 gives E + 7. For example, at the reset value of
+16 a flit whose beat 1 is sampled at edge 1000 is acked by a NOP flit driven
+after edge 1022.
 
 Sequence numbers and the retry buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -924,6 +948,10 @@ For a received ack or Nak with sequence a, let u = (``next`` - 1 -
      - u + 1 to 191
      - Ignore. ``CNT_ACK_BAD``, ``ERR_ACK_BAD``.
 
+A replay that a Nak starts is driven after edge E + 7, where E is the edge
+that samples beat 1 of the Nak's flit on ``rdi_pl_data`` (see the timing
+rules under `Flit arbitration`_).
+
 Every received Nak, whatever its row, is counted in ``CNT_NAK_RX``. Each
 replay that starts is counted in ``CNT_REPLAY`` and each replayed flit
 in ``CNT_TX_FLIT_REPLAY``. A replay sends every flit from its start sequence
@@ -935,20 +963,76 @@ Replay timer
 ~~~~~~~~~~~~
 
 The replay timer counts in link state Active while at least one flit is
-unacked. It restarts on every retirement and when a replay starts, and is held
-cleared outside Active. When it reaches ``REPLAY_TIMEOUT`` the adapter replays
-from ``acked`` + 1 (``CNT_REPLAY_TIMEOUT``, ``ERR_REPLAY_TIMEOUT``), and the
-timeout counts toward the Nak run.
+unacked. It restarts on every retirement, when a replay starts and when it
+expires, and is held cleared outside Active. When it reaches
+``REPLAY_TIMEOUT`` the adapter replays from ``acked`` + 1
+(``CNT_REPLAY_TIMEOUT``, ``ERR_REPLAY_TIMEOUT``), and the timeout counts
+toward the Nak run. ``REPLAY_TIMEOUT`` = 0 turns the timer off. It is then
+held cleared and no timeout replay ever starts.
+
+With ``REPLAY_TIMEOUT`` = T of 1 or more, the first flit of a timeout replay
+is driven after the edge in the last column, counted from the event that
+last restarted the timer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 36 20
+
+   * - Last restart
+     - Edge t
+     - Replay driven after
+   * - A received ack or Nak that retires flits, or a Nak that starts a
+       replay
+     - The edge that samples beat 1 of its flit on ``rdi_pl_data``
+     - t + T + 8
+   * - The first new flit sent while no flit is unacked
+     - The edge after which its beat 0 is first driven
+     - t + T + 2
+   * - Any replay (on a Nak, a timeout or the return to Active)
+     - The edge after which beat 0 of its first flit is first driven
+     - t + T + 1
+
+The last two rows assume that the flit at t did not wait for the transmit
+path. For example, with T = 40 a lone flit first driven after edge 1000 whose
+acks are all lost is replayed after edges 1042, 1083, 1124 and so on, T + 1
+apart.
+
+Call Z the edge that a row gives. The timer expires in the cycle that ends
+at edge Z - 4, which is also the cycle in which a received flit whose beat 1
+was sampled at edge Z - 7 takes effect. Three things can meet the expiry
+there:
+
+* A retiring ack or Nak wins. The timer restarts, no timeout replay starts
+  and neither ``CNT_REPLAY_TIMEOUT`` nor ``ERR_REPLAY_TIMEOUT`` is raised.
+  One whose beat 1 is sampled at edge Z - 6 or later comes after the replay
+  has started, and moves the replay up past what it retires.
+* A Nak that starts a replay also wins, whether or not it retires flits. Its
+  replay is the only one, runs from the Nak's point and is driven after edge
+  Z. It is counted in ``CNT_REPLAY`` and counts once toward the Nak run, and
+  neither ``CNT_REPLAY_TIMEOUT`` nor ``ERR_REPLAY_TIMEOUT`` is raised.
+* A replay still under way, one whose last flit is driven after edge Z - 1
+  or later, makes the expiry start nothing. The timer restarts, and the next
+  expiry comes T + 1 edges later.
 
 Retrain requests
 ~~~~~~~~~~~~~~~~
 
 The Nak-run count counts the Naks that start a replay and the replay
 timeouts since the last retirement. A retirement clears it, and a Nak that
-retires flits and starts a replay leaves it at 1. When it reaches ``NAK_RUN``
-the adapter asks for a Retrain (``CNT_RETRAIN_TX``, ``ERR_RETRAIN``) and
-clears the count. The count then stays at zero until the link leaves Active,
-and it is held cleared outside Active.
+retires flits and starts a replay leaves it at 1. When such a Nak or a
+timeout brings it to ``NAK_RUN`` or above, the adapter asks for a Retrain
+(``CNT_RETRAIN_TX``, ``ERR_RETRAIN``) and clears the count. The count then
+stays at zero until the link leaves Active, and it is held cleared outside
+Active. The replay that the Nak or timeout starts goes ahead.
+
+``NAK_RUN`` = 1 asks for a Retrain on the first Nak that starts a replay or
+the first timeout, also when that Nak retires flits. ``NAK_RUN`` = 0 turns
+the request off, and the count is held at zero while it is 0.
+
+With the physical layer reporting Active, ``rdi_lp_state_req`` shows Retrain
+after edge E + 4 for a Nak whose flit's beat 1 is sampled at edge E, and
+after edge Z - 3 for a timeout, Z being the edge of its replay in the table
+under `Replay timer`_.
 
 A retrain request from either source (the Nak run above or the receive side's
 Nak retry run) sets ``rdi_lp_state_req`` to Retrain as described under

@@ -64,7 +64,7 @@ Weaknesses
   drops the first copy as go-back-N fill, so only one flit time is lost.
 * The replay proof constrains the replay timeout to 1 to 12 cycles, the ack
   delay to 1 to 8 and the Nak-run threshold to 1 to 6, so that timeouts
-  happen within reach of the prover.
+  happen within reach of the prover. The settings of 0 are not in the proof.
 * Hand-planted faults in the retry unit showed two meetings that no test
   tells apart: a replay timeout in the same cycle as a retiring ack, and a
   Nak that both retires flits and asks for a replay with ``NAK_RUN`` at 1.
@@ -183,6 +183,9 @@ Weaknesses
   ``rdi_pl_trdy`` is held low. The top-level ``backpressure`` test sees no
   replay at seed 1. A replay that waits for a credit is reached in the random
   retry unit tests, which drop credit at random.
-* The specification leaves open what timers and thresholds programmed to 0
-  do, and which sequence numbers ``ERR_LOG`` holds for the replay-timeout
-  and retrain classes.
+* The specification leaves open what ``NAK_RETRY`` and ``REFRESH``
+  programmed to 0 do, and which sequence numbers ``ERR_LOG`` holds for the
+  replay-timeout and retrain classes.
+* No test programs ``ACK_DELAY``, ``REPLAY_TIMEOUT`` or ``NAK_RUN`` to 0 or
+  1, and none checks the transmit-side timing rules to the edge. They were
+  measured with scratch probes only.
