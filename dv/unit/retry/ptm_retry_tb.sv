@@ -6,10 +6,10 @@ module ptm_retry_tb;
   localparam int SEQ_MOD = 1 << SEQ_W;
   localparam int OUT_FLITS = 4;
   localparam int INGRESS_BEATS = 4;
-  // a start, a header check or a due NOP may lag its cause by this many cycles
+  // Checks of what has no timing rule to the cycle (a NOP flit for a Nak request, a waiting
+  // DLLP or a Nak that asked for nothing, a new flit, replay_active) allow this many cycles.
+  // The ack delay, the replay timer, replay starts and the Nak run are checked exactly.
   localparam int START_SLACK = 4;
-  // port-level tolerance of a timer period
-  localparam int PERIOD_SLACK = 8;
 
   typedef enum int {
     START_NEW,
@@ -35,10 +35,13 @@ module ptm_retry_tb;
     int         acked_at_start;
     // what an open start may turn out to be
     bit         nop_allowed;
-    bit         timeout_allowed;
-    int         epoch;
-    int         timer_at_start;
   } start_t;
+
+  typedef struct {
+    longint cycle;
+    start_e kind;
+    int     seq;
+  } issue_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -182,20 +185,31 @@ module ptm_retry_tb;
   flit_t store[SEQ_MOD];
   bit replay_on;
   int replay_ptr;
-  int replay_epoch;
   longint replay_started_at;
+  // replay timer: cycles since the last restart, and that restart
   int timer;
-  int timer_overdue;
+  longint timer_restart_at;
   int nak_run_count;
   bit run_stopped;
   // A Nak that asked for nothing owes a NOP flit. The flit must come unless another one starts
   // first (nop_owed), and a NOP flit stays allowed until one starts (nop_owed_loose).
   bit nop_owed;
   bit nop_owed_loose;
-  // The timer reached REPLAY_TIMEOUT, within the port tolerance, since the last replay started.
-  // A retirement after that does not cancel a replay the unit has already requested.
-  bit expiry_window;
+  // cycles up to the last one with ack_owed high and no issue
   int owed_for;
+  // what happened in this cycle, for the timer and the event record of the next
+  bit retired_now;
+  bit replay_start_now;
+  bit timeout_now;
+  bit retrain_now;
+  bit replay_start_shown;
+  bit timeout_shown;
+  bit retrain_shown;
+  // logs for the directed tests: starts, and the cycles the event record shows an event in
+  issue_t issue_log[$];
+  longint timeout_events[$];
+  longint replay_start_events[$];
+  longint retrain_events[$];
   start_t starts[$];
   int beats_out;
   longint last_start;
@@ -218,8 +232,6 @@ module ptm_retry_tb;
   } counts_t;
   counts_t expected;
   counts_t seen;
-  int retrain_due;
-  longint retrain_due_at;
   bit log_due;
   longint log_due_at;
   int log_seq_due;
@@ -246,12 +258,11 @@ module ptm_retry_tb;
     replay_on = 1'b0;
     replay_ptr = 0;
     timer = 0;
-    timer_overdue = 0;
+    timer_restart_at = cycle;
     nak_run_count = 0;
     run_stopped = 1'b0;
     nop_owed = 1'b0;
     nop_owed_loose = 1'b0;
-    expiry_window = 1'b0;
     starts.delete();
     beats_out = 0;
     new_beat1_due = 1'b0;
@@ -259,11 +270,9 @@ module ptm_retry_tb;
 
   // two requests for the same restart in one cycle start one replay
   function automatic void start_replay(input int from);
-    replay_epoch++;
-    expiry_window = 1'b0;
     if (replay_started_at != cycle) expected.replay_start++;
     replay_started_at = cycle;
-    timer = 0;
+    replay_start_now = 1'b1;
     if (from == next_seq) begin
       replay_on = 1'b0;
     end else begin
@@ -272,16 +281,19 @@ module ptm_retry_tb;
     end
   endfunction
 
-  // after a Retrain request the count stays at zero until the link leaves Active
+  // After a Retrain request the count stays at zero until the link leaves Active. NAK_RUN 0
+  // holds it at zero. A retirement in the same cycle has already cleared it.
   function automatic void count_toward_run();
-    if (run_stopped) return;
+    if (run_stopped || nak_run == 0) begin
+      nak_run_count = 0;
+      return;
+    end
     nak_run_count++;
     if (nak_run_count >= nak_run) begin
       nak_run_count = 0;
       run_stopped   = 1'b1;
       expected.retrain_req++;
-      retrain_due++;
-      retrain_due_at = cycle;
+      retrain_now = 1'b1;
     end
   endfunction
 
@@ -348,7 +360,7 @@ module ptm_retry_tb;
 
   task automatic retire(input int seq);
     acked = seq;
-    timer = 0;
+    retired_now = 1'b1;
     nak_run_count = 0;
     normalize_replay();
   endtask
@@ -596,35 +608,16 @@ module ptm_retry_tb;
       // an open start is told by its content
       if (start.kind == START_OPEN) begin
         if (kind == KIND_NOP) begin
-          if (!start.nop_allowed) fail("NOP flit started, none due");
           start.kind = START_NOP;
           expected.flit_nop++;
-        end else if (kind == KIND_PAYLOAD && is_replay && start.timeout_allowed && seq == wrap(
-                start.acked_at_start + 1
-            )) begin
-          start.kind = START_REPLAY;
-          start.seq  = seq;
-          expected.flit_replay++;
-          expected.replay_timeout++;
-          expected.replay_start++;
-          count_toward_run();
-          if (start.epoch == replay_epoch) begin
-            replay_epoch++;
-            timer = 0;
-            replay_ptr = wrap(seq + 1);
-            replay_on = replay_ptr != next_seq;
-            normalize_replay();
-          end
-          expiry_window = 1'b0;
         end else begin
           fail($sformatf(
-               "start of kind %0d, replay flag %b, SEQ %0d not explained (acked %0d, next %0d, timer %0d)",
+               "start of kind %0d, replay flag %b, SEQ %0d where only a NOP flit was due (acked %0d, next %0d)",
                kind,
                is_replay,
                seq,
                start.acked_at_start,
-               start.next_at_start,
-               start.timer_at_start
+               start.next_at_start
                ));
           start.kind = kind == KIND_NOP ? START_NOP : START_REPLAY;
           start.seq  = seq;
@@ -681,9 +674,14 @@ module ptm_retry_tb;
     end
   endfunction
 
+  // an ack owed in this cycle and the ACK_DELAY cycles before it, with no start in those
+  function automatic bit ack_due();
+    return ack_owed && owed_for >= ack_delay;
+  endfunction
+
   // the reasons a NOP flit may be due in this cycle
   function automatic bit nop_due();
-    return nak_req || avail || nop_owed_loose || (ack_owed && owed_for + PERIOD_SLACK >= ack_delay);
+    return nak_req || avail || nop_owed_loose || ack_due();
   endfunction
 
   task automatic check_start(input logic popped_beat0, input logic sent_ack, input logic sent_nak,
@@ -693,10 +691,7 @@ module ptm_retry_tb;
     start.nak = sent_nak;
     start.next_at_start = next_seq;
     start.acked_at_start = acked;
-    start.epoch = replay_epoch;
-    start.timer_at_start = timer;
     start.nop_allowed = 1'b0;
-    start.timeout_allowed = 1'b0;
 
     if (!credit) fail("flit started without credit");
     if (link_state != LINK_ACTIVE || last_state != LINK_ACTIVE) fail("flit started outside Active");
@@ -724,12 +719,13 @@ module ptm_retry_tb;
     end else begin
       start.kind = START_OPEN;
       start.nop_allowed = nop_due();
-      start.timeout_allowed = u_before > 0 && (expiry_window || timer + PERIOD_SLACK >= replay_timeout);
-      if (!start.nop_allowed && !start.timeout_allowed)
-        fail($sformatf("flit started with nothing to send (timer %0d)", timer));
+      if (!start.nop_allowed)
+        fail($sformatf("flit started with nothing to send (timer %0d, ack owed for %0d)", timer,
+                       owed_for));
     end
     starts.push_back(start);
-    owed_for = 0;
+    issue_log.push_back('{cycle: cycle, kind: start.kind == START_OPEN ? START_NOP : start.kind,
+                          seq: start.kind == START_OPEN ? wrap(next_seq - 1) : start.seq});
     nop_owed = 1'b0;
   endtask
 
@@ -739,7 +735,6 @@ module ptm_retry_tb;
 
   int idle_due;
   int idle_new;
-  int idle_replay;
   int unresolved;
 
   always @(posedge clk) begin
@@ -749,6 +744,10 @@ module ptm_retry_tb;
       seen = '{default: 0};
       expected = '{default: 0};
       unresolved = 0;
+      owed_for = 0;
+      replay_start_shown = 1'b0;
+      timeout_shown = 1'b0;
+      retrain_shown = 1'b0;
       ingress_q.delete();
       arrive_next = 1'b0;
       next_beat_index = 1'b0;
@@ -778,6 +777,8 @@ module ptm_retry_tb;
       bit   got_ack;
       logic got_nak;
       int   got_seq;
+      bit   replay_pending;
+      bit   ack_was_due;
 
       issue = txbeat.issue;
       popped = ingress.pop;
@@ -785,6 +786,25 @@ module ptm_retry_tb;
       u_before = unacked();
       next_at_cycle_start = next_seq;
       new_start = popped && !popped_beat && !new_beat1_due;
+      replay_pending = replay_on;
+      ack_was_due = ack_due();
+      retired_now = 1'b0;
+      replay_start_now = 1'b0;
+      timeout_now = 1'b0;
+      retrain_now = 1'b0;
+
+      // the event record shows last cycle's replay starts, timeouts and retrain request
+      if (events.retry.replay_start !== replay_start_shown)
+        fail($sformatf("replay_start event %b, model %b", events.retry.replay_start,
+                       replay_start_shown));
+      if (events.retry.replay_timeout !== timeout_shown)
+        fail($sformatf("replay_timeout event %b, model %b", events.retry.replay_timeout,
+                       timeout_shown));
+      if (events.retry.retrain_req !== retrain_shown)
+        fail($sformatf("retrain_req event %b, model %b", events.retry.retrain_req, retrain_shown));
+      if (events.retry.replay_start) replay_start_events.push_back(cycle);
+      if (events.retry.replay_timeout) timeout_events.push_back(cycle);
+      if (events.retry.retrain_req) retrain_events.push_back(cycle);
 
       if (events.retry.flit_new) seen.flit_new++;
       if (events.retry.flit_replay) seen.flit_replay++;
@@ -891,8 +911,12 @@ module ptm_retry_tb;
       // received ack, after the start of this cycle
       if (got_ack) receive_ack(got_nak, got_seq);
 
+      // return to Active: replay from acked + 1
+      if (link_state == LINK_ACTIVE && last_state == LINK_RETRAIN && unacked() > 0)
+        start_replay(wrap(acked + 1));
+
       // timers, liveness and link state
-      step_timers(issue, popped);
+      step_timers(issue, u_before, replay_pending, ack_was_due);
       if (link_state == LINK_RESET && last_state != LINK_RESET) begin
         foreach (starts[i]) if (starts[i].kind == START_OPEN) unresolved++;
         expected.flush_flits += unacked();
@@ -901,15 +925,15 @@ module ptm_retry_tb;
         flush_model();
         flush_link();
         ingress_q.delete();
-      end else if (link_state == LINK_ACTIVE && last_state == LINK_RETRAIN) begin
-        timer = 0;
-        if (unacked() > 0) start_replay(wrap(acked + 1));
       end
       link_step();
       if (link_state != LINK_ACTIVE) begin
         nak_run_count = 0;
         run_stopped   = 1'b0;
       end
+      replay_start_shown = replay_start_now;
+      timeout_shown = timeout_now;
+      retrain_shown = retrain_now;
 
       drive_next();
       last_state = link_state;
@@ -917,51 +941,56 @@ module ptm_retry_tb;
     cycle++;
   end
 
-  task automatic step_timers(input logic issue, input logic popped);
+  task automatic step_timers(input logic issue, input int u_before, input bit replay_pending,
+                             input bit ack_was_due);
     bit active_now;
+    bit can_start;
     active_now = link_state == LINK_ACTIVE && last_state == LINK_ACTIVE;
+    can_start = active_now && credit && cycle - last_start >= 2;
+
+    // A pending replay and a due ack start in the first cycle they can.
+    if (can_start && !issue && replay_pending)
+      fail("replay pending with the transmit path free, nothing started");
+    if (can_start && !issue && ack_was_due)
+      fail($sformatf("ack owed for %0d cycles, ACK_DELAY %0d, nothing started", owed_for,
+                     ack_delay));
 
     // ack delay
     if (ack_owed && !issue) owed_for++;
-    else if (!ack_owed) owed_for = 0;
+    else owed_for = 0;
 
-    // replay timer, restarted by retirements and replay starts in receive_ack
-    if (link_state != LINK_ACTIVE) begin
+    // Replay timer. A retirement or a replay start in this cycle wins over the expiry, and an
+    // expiry while a replay runs starts nothing.
+    if (link_state != LINK_ACTIVE || u_before == 0 || replay_timeout == 0 || retired_now
+        || replay_start_now) begin
       timer = 0;
-      timer_overdue = 0;
-      expiry_window = 1'b0;
-    end else if (unacked() > 0) begin
+      timer_restart_at = cycle;
+    end else begin
       timer++;
-      if (replay_on && timer >= replay_timeout) timer = 0;
-      if (!replay_on && timer + PERIOD_SLACK >= replay_timeout) expiry_window = 1'b1;
-      if (timer > replay_timeout + PERIOD_SLACK && credit && active_now && !issue) timer_overdue++;
-      if (timer_overdue > START_SLACK) begin
-        fail($sformatf("replay timer at %0d, REPLAY_TIMEOUT %0d, no replay", timer, replay_timeout
-             ));
+      if (timer > int'(replay_timeout)) begin
         timer = 0;
-        timer_overdue = 0;
+        timer_restart_at = cycle;
+        if (!replay_pending) begin
+          expected.replay_timeout++;
+          timeout_now = 1'b1;
+          count_toward_run();
+          start_replay(wrap(acked + 1));
+        end
       end
     end
 
     // liveness of starts with credit and nothing in the way
-    if (active_now && credit && !issue && cycle - last_start >= 2) begin
-      if (replay_on) idle_replay++;
-      else idle_replay = 0;
+    if (can_start && !issue) begin
       if (!replay_on && flit_ready && unacked() < DEPTH) idle_new++;
       else idle_new = 0;
-      if (!replay_on && !flit_ready && (nak_req || avail || nop_owed
-          || ack_owed && owed_for > ack_delay + PERIOD_SLACK))
-        idle_due++;
+      if (!replay_on && !flit_ready && (nak_req || avail || nop_owed)) idle_due++;
       else idle_due = 0;
     end else begin
-      idle_replay = 0;
       idle_new = 0;
       idle_due = 0;
     end
-    if (idle_replay > START_SLACK) fail("replay pending with credit, nothing started");
     if (idle_new > START_SLACK) fail("complete new flit with credit, nothing started");
     if (idle_due > START_SLACK) fail("NOP flit due with credit, nothing started");
-    if (idle_replay > START_SLACK) idle_replay = 0;
     if (idle_new > START_SLACK) idle_new = 0;
     if (idle_due > START_SLACK) idle_due = 0;
 
@@ -974,15 +1003,6 @@ module ptm_retry_tb;
     if (replay_flag_on > START_SLACK) fail("no replay in progress, replay_active high");
     if (replay_flag_off > START_SLACK) replay_flag_off = 0;
     if (replay_flag_on > START_SLACK) replay_flag_on = 0;
-
-    // retrain request pulse follows the model within a few cycles
-    if (events.retry.retrain_req) begin
-      if (retrain_due == 0) fail("retrain_req not expected");
-      else retrain_due--;
-    end else if (retrain_due != 0 && cycle > retrain_due_at + START_SLACK) begin
-      fail("retrain_req missing");
-      retrain_due = 0;
-    end
   endtask
 
   // next cycle's inputs
@@ -1152,7 +1172,7 @@ module ptm_retry_tb;
   // Send a burst with no acks, then walk every row of the ack and Nak table.
   task automatic test_ack_table();
     far_enable = 1'b0;
-    replay_timeout = 16'd4000;
+    replay_timeout <= 16'd4000;
     traffic_on = 1'b1;
     wait_sent(10);
     traffic_on = 1'b0;
@@ -1204,8 +1224,8 @@ module ptm_retry_tb;
   // A second Nak while a replay runs restarts it at the next flit boundary.
   task automatic test_nak_mid_replay();
     far_enable = 1'b0;
-    replay_timeout = 16'd4000;
-    nak_run = 8'd100;
+    replay_timeout <= 16'd4000;
+    nak_run <= 8'd100;
     traffic_on = 1'b1;
     wait_sent(40);
     traffic_on = 1'b0;
@@ -1224,8 +1244,8 @@ module ptm_retry_tb;
 
   task automatic test_timeout();
     far_enable = 1'b0;
-    nak_run = 8'd100;
-    replay_timeout = 16'd60;
+    nak_run <= 8'd100;
+    replay_timeout <= 16'd60;
     traffic_on = 1'b1;
     wait_sent(8);
     traffic_on = 1'b0;
@@ -1243,8 +1263,8 @@ module ptm_retry_tb;
   // Naks and timeouts without retirement reach NAK_RUN and ask for a Retrain.
   task automatic test_nak_run();
     far_enable = 1'b0;
-    replay_timeout = 16'd4000;
-    nak_run = 8'd4;
+    replay_timeout <= 16'd4000;
+    nak_run <= 8'd4;
     traffic_on = 1'b1;
     wait_sent(6);
     traffic_on = 1'b0;
@@ -1284,9 +1304,9 @@ module ptm_retry_tb;
       fail($sformatf("%0d retrain requests, expected 2", seen.retrain_req));
 
     // replay timeouts count toward the run too
-    replay_timeout = 16'd50;
+    replay_timeout <= 16'd50;
     wait_cycles(4 * 50 + 40);
-    replay_timeout = 16'd4000;
+    replay_timeout <= 16'd4000;
     inject(1'b0, next_seq - 1);
     wait_cycles(10);
   endtask
@@ -1341,9 +1361,9 @@ module ptm_retry_tb;
     link_delay = $urandom_range(60, 5);
     far_period = $urandom_range(4, 2);
     far_nak_retry = 4 * link_delay + 40;
-    replay_timeout = 16'(6 * link_delay + 200);
-    nak_run = 8'd30;
-    ack_delay = 16'($urandom_range(40, 4));
+    replay_timeout <= 16'(6 * link_delay + 200);
+    nak_run <= 8'd30;
+    ack_delay <= 16'($urandom_range(40, 4));
     traffic_on = 1'b1;
     wait_cycles(20000);
     traffic_on = 1'b0;
@@ -1357,7 +1377,7 @@ module ptm_retry_tb;
   // several laps of the sequence numbers.
   task automatic test_window();
     far_enable = 1'b0;
-    replay_timeout = 16'd4000;
+    replay_timeout <= 16'd4000;
     traffic_on = 1'b1;
     while (unacked() < DEPTH) @(posedge clk);
     wait_cycles(50);
@@ -1379,8 +1399,9 @@ module ptm_retry_tb;
   task automatic test_nop_due();
     int nops_before;
     far_enable = 1'b0;
-    replay_timeout = 16'd4000;
-    ack_delay = 16'd30;
+    replay_timeout <= 16'd4000;
+    ack_delay <= 16'd30;
+    @(posedge clk);
     for (int held = 0; held < 2; held++) begin
       if (held != 0) begin
         hold_beat1 = 1'b1;
@@ -1394,7 +1415,7 @@ module ptm_retry_tb;
       // ack owed for ACK_DELAY cycles
       nops_before = expected.flit_nop;
       owed_now = 1'b1;
-      wait_cycles(ack_delay + PERIOD_SLACK + START_SLACK + 2);
+      wait_cycles(ack_delay + 4);
       if (expected.flit_nop != nops_before + 1) fail("no NOP flit for an owed ack");
       wait_cycles(40);
 
@@ -1429,7 +1450,7 @@ module ptm_retry_tb;
   // Acks in back-to-back cycles, each retiring the flit at the replay pointer
   task automatic test_ack_burst();
     far_enable = 1'b0;
-    replay_timeout = 16'd4000;
+    replay_timeout <= 16'd4000;
     wait_sent(40);
     wait_cycles(10);
     inject(1'b1, acked);
@@ -1485,7 +1506,6 @@ module ptm_retry_tb;
 
     link_state = LINK_RESET;
     serial = 0;
-    replay_epoch = 0;
     set_defaults();
 
     wait_cycles(3);
