@@ -174,6 +174,14 @@ module ptm_retry_tb;
   bit owed_now;
   bit nak_now;
   bit avail_hold;
+  // inputs the directed tests place on a given cycle
+  longint credit_low_from;
+  longint credit_low_until;
+  longint timeout_write_at;
+  logic [TIMER_W-1:0] timeout_write_value;
+  bit ack_seq_step;
+  longint owed_rise_at;
+  bit owed_last;
 
   //--------------------------------------------------------------------------
   // Reference model of the transmit side
@@ -788,6 +796,8 @@ module ptm_retry_tb;
       new_start = popped && !popped_beat && !new_beat1_due;
       replay_pending = replay_on;
       ack_was_due = ack_due();
+      if (ack_owed && !owed_last) owed_rise_at = cycle;
+      owed_last = ack_owed;
       retired_now = 1'b0;
       replay_start_now = 1'b0;
       timeout_now = 1'b0;
@@ -1041,13 +1051,15 @@ module ptm_retry_tb;
     // output buffer credit
     credit <= reserved < OUT_FLITS && $urandom_range(
         999
-    ) >= credit_block_permille && link_state != LINK_RESET;
+    ) >= credit_block_permille && link_state != LINK_RESET
+        && !(cycle + 1 >= credit_low_from && cycle + 1 < credit_low_until);
+    if (cycle + 1 == timeout_write_at) replay_timeout <= timeout_write_value;
 
     // acks from the far side, or injected ones
     // acks already in the receive pipeline may still arrive during Retrain
     rx_valid <= 1'b0;
     if (link_state != LINK_RESET) begin
-      if (inject_q.size() != 0) begin
+      if (inject_q.size() != 0 && inject_q[0].due <= cycle + 1) begin
         wire_ack_t message;
         message = inject_q.pop_front();
         rx_valid <= 1'b1;
@@ -1078,6 +1090,8 @@ module ptm_retry_tb;
     if (($urandom_range(999) < owed_permille || owed_now) && link_state == LINK_ACTIVE)
       ack_owed <= 1'b1;
     owed_now = 1'b0;
+    if (ack_seq_step) ack_seq <= ack_seq + 1'b1;
+    ack_seq_step = 1'b0;
     if (ack.nak_sent) nak_req <= 1'b0;
     else if (!nak_req && ($urandom_range(
             999
@@ -1167,6 +1181,10 @@ module ptm_retry_tb;
     ack_delay = ACK_DELAY_RESET;
     replay_timeout = REPLAY_TIMEOUT_RESET;
     nak_run = NAK_RUN_RESET;
+    credit_low_from = 0;
+    credit_low_until = 0;
+    timeout_write_at = -1;
+    ack_seq_step = 1'b0;
   endtask
 
   // Send a burst with no acks, then walk every row of the ack and Nak table.
@@ -1462,6 +1480,510 @@ module ptm_retry_tb;
   endtask
 
   //--------------------------------------------------------------------------
+  // Directed timer and meeting tests
+  //--------------------------------------------------------------------------
+
+  task automatic check_equal(input string what, input longint seen_value, input longint want);
+    if (seen_value != want) fail($sformatf("%s: %0d, expected %0d", what, seen_value, want));
+  endtask
+
+  function automatic int events_between(input longint log[$], input longint from,
+                                        input longint through);
+    int total;
+    total = 0;
+    foreach (log[i]) if (log[i] >= from && log[i] <= through) total++;
+    return total;
+  endfunction
+
+  function automatic longint first_event_after(input longint log[$], input longint from);
+    foreach (log[i]) if (log[i] > from) return log[i];
+    return -1;
+  endfunction
+
+  // first start of this kind after the given cycle, or cycle -1
+  function automatic issue_t first_issue_after(input start_e kind, input longint from);
+    issue_t none;
+    foreach (issue_log[i]) if (issue_log[i].kind == kind && issue_log[i].cycle > from) return issue_log[i];
+    none.cycle = -1;
+    none.kind = kind;
+    none.seq = -1;
+    return none;
+  endfunction
+
+  function automatic bit replayed_between(input int seq, input longint from, input longint through);
+    foreach (issue_log[i])
+      if (issue_log[i].kind == START_REPLAY && issue_log[i].seq == seq
+          && issue_log[i].cycle >= from && issue_log[i].cycle <= through)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void clear_logs();
+    issue_log.delete();
+    timeout_events.delete();
+    replay_start_events.delete();
+    retrain_events.delete();
+  endfunction
+
+  // test code runs between edges, after the model has taken the last one
+  task automatic next_negedge();
+    @(negedge clk);
+  endtask
+
+  // an ack or Nak on the ack interface in exactly the given cycle
+  task automatic inject_at(input logic nak, input int seq, input longint due);
+    if (inject_q.size() != 0) fail("inject_at with an ack still queued");
+    inject_q.push_back('{due: due, nak: nak, seq: wrap(seq)});
+  endtask
+
+  task automatic program_timeout_at(input int value, input longint due);
+    timeout_write_value = TIMER_W'(value);
+    timeout_write_at = due;
+  endtask
+
+  // one new flit, issued as soon as it is complete
+  task automatic send_one();
+    next_negedge();
+    traffic_on = 1'b1;
+    next_negedge();
+    traffic_on = 1'b0;
+    while (ingress_q.size() != 0 || arrive_next || new_beat1_due) next_negedge();
+    next_negedge();
+  endtask
+
+  task automatic send(input int count);
+    repeat (count) send_one();
+    wait_cycles(4);
+    if (unacked() != count) fail($sformatf("%0d unacked after sending %0d", unacked(), count));
+  endtask
+
+  // ack everything and leave the link idle, with the timer off
+  task automatic settle();
+    next_negedge();
+    replay_timeout <= '0;
+    next_negedge();
+    if (unacked() != 0) inject(1'b0, next_seq - 1);
+    wait_quiet();
+    while (ack_owed || nak_req) @(posedge clk);
+    wait_cycles(6);
+    next_negedge();
+  endtask
+
+  // leave Active for a few cycles, which also ends a stopped Nak run
+  task automatic retrain_round();
+    next_negedge();
+    link_state <= LINK_RETRAIN;
+    wait_cycles(6);
+    next_negedge();
+    link_state <= LINK_ACTIVE;
+    wait_cycles(2);
+    wait_quiet_replay();
+    next_negedge();
+  endtask
+
+  // first expiry after a replay of the given flits that starts in cycle start: every expiry
+  // up to the cycle of its last flit is ignored and restarts the timer
+  function automatic longint expiry_after_replay(input longint start, input int flits,
+                                                 input int period);
+    longint last_flit;
+    longint expiry;
+    last_flit = start + 1 + 2 * (flits - 1);
+    expiry = start + period + 1;
+    while (expiry <= last_flit) expiry += period + 1;
+    return expiry;
+  endfunction
+
+  // A NOP flit for an owed ack starts exactly ACK_DELAY cycles after ack_owed rises.
+  task automatic test_ack_delay_exact();
+    int delays[7] = '{0, 1, 2, 3, 5, 16, 40};
+    far_enable = 1'b0;
+    ack_seq_permille = 0;
+    foreach (delays[i]) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        int delay;
+        longint rise;
+        longint due;
+        issue_t nop;
+        delay = delays[i];
+        settle();
+        ack_delay <= TIMER_W'(delay);
+
+        // variant 1: beat 0 of a new flit held; 3: no credit for three cycles from the due cycle
+        if (variant == 1) begin
+          hold_beat1 = 1'b1;
+          traffic_on = 1'b1;
+          wait_cycles(3);
+          traffic_on = 1'b0;
+          wait_cycles(3);
+          if (ingress_q.size() != 1) fail("beat 0 not held");
+        end
+        wait_cycles(2);
+        next_negedge();
+        clear_logs();
+        rise = cycle + 1;
+        due = rise + delay;
+        if (variant == 3) begin
+          credit_low_from  = due;
+          credit_low_until = due + 3;
+          due += 3;
+        end
+        owed_now = 1'b1;
+
+        // variant 2: further flits accepted while the ack is owed
+        for (int step = 0; step <= delay + 4; step++) begin
+          next_negedge();
+          if (variant == 2 && step % 2 == 0 && step < delay - 1) begin
+            ack_seq_step = 1'b1;
+            owed_now = 1'b1;
+          end
+        end
+        wait_cycles(4);
+        next_negedge();
+        check_equal($sformatf("ACK_DELAY %0d variant %0d: rise of ack_owed", delay, variant),
+                    owed_rise_at, rise);
+        nop = first_issue_after(START_NOP, rise - 1);
+        check_equal($sformatf("ACK_DELAY %0d variant %0d: NOP flit start", delay, variant),
+                    nop.cycle, due);
+        if (issue_log.size() == 0 || issue_log[0].cycle != nop.cycle)
+          fail($sformatf("ACK_DELAY %0d variant %0d: another start before the NOP flit", delay,
+                         variant));
+        credit_low_from  = 0;
+        credit_low_until = 0;
+        if (variant == 1) begin
+          hold_beat1 = 1'b0;
+          wait_cycles(6);
+        end
+      end
+    end
+    settle();
+  endtask
+
+  // The first flit of a timeout replay starts T + 1 cycles after the expiry's restart, from
+  // every kind of restart, and consecutive timeouts come T + 1 apart.
+  task automatic test_replay_timeout_exact();
+    int periods[6] = '{1, 2, 3, 5, 8, 40};
+    longint due;
+    far_enable = 1'b0;
+    nak_run <= 8'd250;
+    foreach (periods[i]) begin
+      int period;
+      longint start;
+      int first_seq;
+      issue_t replay;
+      period = periods[i];
+
+      // first new flit while none is unacked, then three timeouts in a row
+      settle();
+      replay_timeout <= TIMER_W'(period);
+      wait_cycles(3);
+      clear_logs();
+      first_seq = next_seq;
+      send_one();
+      start = issue_log[0].cycle;
+      wait_cycles(3 * (period + 1) + 8);
+      next_negedge();
+      for (int n = 0; n < 3; n++) begin
+        due = start + period + 2 + n * (period + 1);
+        replay = first_issue_after(START_REPLAY, due - 1);
+        check_equal($sformatf("T %0d, lone flit: timeout replay %0d", period, n), replay.cycle,
+                    due);
+        check_equal($sformatf("T %0d, lone flit: replay %0d SEQ", period, n), replay.seq,
+                    first_seq);
+        if (first_event_after(timeout_events, due - 1) != due)
+          fail($sformatf("T %0d, lone flit: no replay_timeout event with replay %0d", period, n));
+      end
+
+      // an ack that retires one of three, with the timer turned on in the same cycle
+      settle();
+      send(3);
+      clear_logs();
+      due = cycle + 3;
+      first_seq = acked + 1;
+      inject_at(1'b0, acked + 1, due);
+      program_timeout_at(period, due);
+      wait_cycles(period + 8);
+      next_negedge();
+      replay = first_issue_after(START_REPLAY, due);
+      check_equal($sformatf("T %0d, retiring ack: timeout replay", period), replay.cycle,
+                  due + period + 2);
+      check_equal($sformatf("T %0d, retiring ack: replay SEQ", period), replay.seq,
+                  wrap(first_seq + 1));
+
+      // a Nak that retires one of three and replays two, and one that retires nothing
+      for (int retiring = 1; retiring >= 0; retiring--) begin
+        int flits;
+        settle();
+        send(3);
+        clear_logs();
+        due = cycle + 3;
+        flits = retiring ? 2 : 3;
+        inject_at(1'b1, acked + retiring, due);
+        program_timeout_at(period, due);
+        wait_cycles(3 * (period + 1) + 16);
+        next_negedge();
+        start = expiry_after_replay(due, flits, period);
+        check_equal($sformatf("T %0d, Nak retiring %0d: replay_timeout event", period, retiring),
+                    first_event_after(timeout_events, due), start + 1);
+        replay = first_issue_after(START_REPLAY, start);
+        check_equal($sformatf("T %0d, Nak retiring %0d: timeout replay", period, retiring),
+                    replay.cycle, start + 1);
+      end
+
+      // the replay on the return to Active restarts the timer too
+      settle();
+      replay_timeout <= TIMER_W'(period);
+      send_one();
+      next_negedge();
+      link_state <= LINK_RETRAIN;
+      clear_logs();
+      wait_cycles(5);
+      next_negedge();
+      link_state <= LINK_ACTIVE;
+      wait_cycles(period + 8);
+      next_negedge();
+      if (issue_log.size() < 2 || issue_log[0].kind != START_REPLAY) begin
+        fail($sformatf("T %0d: no replay on the return to Active", period));
+      end else begin
+        check_equal($sformatf("T %0d, after Retrain: timeout replay", period), issue_log[1].cycle,
+                    issue_log[0].cycle + period + 1);
+      end
+    end
+
+    // REPLAY_TIMEOUT 0 turns the timer off; a later write starts it from there
+    settle();
+    send(2);
+    clear_logs();
+    wait_cycles(3000);
+    next_negedge();
+    check_equal("T 0: replay_timeout events", timeout_events.size(), 0);
+    check_equal("T 0: starts", issue_log.size(), 0);
+    due = cycle + 3;
+    program_timeout_at(5, due);
+    wait_cycles(20);
+    check_equal("T 0 then 5: first replay_timeout event", first_event_after(timeout_events, 0),
+                due + 5 + 1);
+    settle();
+  endtask
+
+  // The Nak run asks for a Retrain exactly at its NAK_RUN-th step, from Naks, from timeouts and
+  // across retirements, and never at NAK_RUN 0.
+  task automatic test_nak_run_exact();
+    int limits[5] = '{0, 1, 2, 3, 5};
+    far_enable = 1'b0;
+    foreach (limits[i]) begin
+      int limit;
+      longint at[$];
+      limit = limits[i];
+      settle();
+      retrain_round();
+      nak_run <= 8'(limit);
+      send(8);
+
+      // Naks that replay and retire nothing
+      clear_logs();
+      at.delete();
+      for (int n = 0; n < limit + 2; n++) begin
+        at.push_back(cycle + 2);
+        inject_at(1'b1, acked, cycle + 2);
+        wait_quiet_replay();
+        next_negedge();
+      end
+      check_equal($sformatf("NAK_RUN %0d, Naks: retrain requests", limit), retrain_events.size(),
+                  limit == 0 ? 0 : 1);
+      if (limit != 0 && retrain_events.size() != 0)
+        check_equal($sformatf("NAK_RUN %0d, Naks: retrain request", limit), retrain_events[0],
+                    at[limit-1] + 1);
+
+      // timeouts
+      retrain_round();
+      clear_logs();
+      program_timeout_at(6, cycle + 2);
+      while (timeout_events.size() < limit + 2) next_negedge();
+      replay_timeout <= '0;
+      wait_quiet_replay();
+      next_negedge();
+      check_equal($sformatf("NAK_RUN %0d, timeouts: retrain requests", limit),
+                  retrain_events.size(), limit == 0 ? 0 : 1);
+      if (limit != 0 && retrain_events.size() != 0)
+        check_equal($sformatf("NAK_RUN %0d, timeouts: retrain request", limit), retrain_events[0],
+                    timeout_events[limit-1]);
+
+      // An ack clears the run and a Nak that retires leaves it at 1.
+      retrain_round();
+      clear_logs();
+      at.delete();
+      for (int round = 0; round < 3; round++) begin
+        // a retiring ack, then a retiring Nak, each after a run of NAK_RUN - 1
+        for (int n = 0; n < limit - 1; n++) begin
+          at.push_back(cycle + 2);
+          inject_at(1'b1, acked, cycle + 2);
+          wait_quiet_replay();
+          next_negedge();
+        end
+        if (round == 2) break;
+        at.push_back(cycle + 2);
+        inject_at(round == 1, acked + 1, cycle + 2);
+        if (round == 0) at.delete();
+        wait_quiet_replay();
+        next_negedge();
+      end
+      check_equal($sformatf("NAK_RUN %0d, with retirements: retrain requests", limit),
+                  retrain_events.size(), limit == 0 ? 0 : 1);
+      if (limit != 0 && retrain_events.size() != 0)
+        check_equal($sformatf("NAK_RUN %0d, with retirements: retrain request", limit),
+                    retrain_events[0], at[$] + 1);
+    end
+    settle();
+    retrain_round();
+  endtask
+
+  // A timeout meeting a retiring ack, a Nak that replays or a replay under way, and a Nak that
+  // retires and replays at NAK_RUN 1
+  task automatic test_meetings();
+    localparam int PERIOD = 40;
+    longint expiry;
+    longint due;
+    int first_seq;
+    issue_t replay;
+    far_enable = 1'b0;
+    nak_run <= 8'd250;
+
+    // retiring ack one cycle before, in and one cycle after the expiry cycle
+    for (int offset = -1; offset <= 1; offset++) begin
+      settle();
+      send(3);
+      clear_logs();
+      first_seq = wrap(acked + 1);
+      due = cycle + 3;
+      program_timeout_at(PERIOD, due);
+      expiry = due - 1 + PERIOD + 1;
+      inject_at(1'b0, acked + 2, expiry + offset);
+      wait_cycles(2 * PERIOD + 20);
+      next_negedge();
+      if (offset <= 0) begin
+        check_equal($sformatf("ack at expiry %+0d: replay_timeout events at the expiry", offset),
+                    events_between(timeout_events, expiry + 1, expiry + 1), 0);
+        check_equal($sformatf("ack at expiry %+0d: replay_start events at the expiry", offset),
+                    events_between(replay_start_events, expiry + 1, expiry + 1), 0);
+        check_equal($sformatf("ack at expiry %+0d: next replay_timeout event", offset),
+                    first_event_after(timeout_events, expiry), expiry + offset + PERIOD + 2);
+        replay = first_issue_after(START_REPLAY, expiry);
+        check_equal($sformatf("ack at expiry %+0d: timeout replay", offset), replay.cycle,
+                    expiry + offset + PERIOD + 2);
+        check_equal($sformatf("ack at expiry %+0d: replay SEQ", offset), replay.seq,
+                    wrap(first_seq + 2));
+      end else begin
+        check_equal("ack after expiry: replay_timeout event", first_event_after(timeout_events, 0),
+                    expiry + 1);
+        check_equal("ack after expiry: replay_start event",
+                    first_event_after(replay_start_events, 0), expiry + 1);
+        check_equal("ack after expiry: first replayed flit",
+                    first_issue_after(START_REPLAY, 0).cycle, expiry + 1);
+        if (replayed_between(wrap(first_seq + 1), expiry + 2, expiry + PERIOD))
+          fail("ack after expiry: the replay sent a flit retired in its first cycle");
+        if (!replayed_between(wrap(first_seq + 2), expiry + 2, expiry + 8))
+          fail("ack after expiry: the replay did not go on past the retired flits");
+      end
+    end
+
+    // Nak that replays in the expiry cycle, retiring nothing or one flit, at NAK_RUN 2
+    for (int retiring = 0; retiring < 2; retiring++) begin
+      settle();
+      retrain_round();
+      nak_run <= 8'd2;
+      send(3);
+      clear_logs();
+      first_seq = wrap(acked + 1);
+      due = cycle + 3;
+      program_timeout_at(PERIOD, due);
+      expiry = due - 1 + PERIOD + 1;
+      inject_at(1'b1, acked + retiring, expiry);
+      wait_cycles(PERIOD + 12);
+      next_negedge();
+      check_equal($sformatf("Nak retiring %0d at expiry: replay_timeout events", retiring),
+                  events_between(timeout_events, 0, expiry + PERIOD), 0);
+      check_equal($sformatf("Nak retiring %0d at expiry: replay_start events", retiring),
+                  events_between(replay_start_events, 0, expiry + PERIOD), 1);
+      check_equal($sformatf("Nak retiring %0d at expiry: replay_start event", retiring),
+                  first_event_after(replay_start_events, 0), expiry + 1);
+      replay = first_issue_after(START_REPLAY, 0);
+      check_equal($sformatf("Nak retiring %0d at expiry: first replayed flit", retiring),
+                  replay.cycle, expiry + 1);
+      check_equal($sformatf("Nak retiring %0d at expiry: replay SEQ", retiring), replay.seq,
+                  wrap(first_seq + retiring));
+      check_equal($sformatf("Nak retiring %0d at expiry: retrain requests", retiring),
+                  retrain_events.size(), 0);
+
+      // the meeting counted once, so the next Nak completes a run of 2
+      due = cycle + 2;
+      inject_at(1'b1, acked, due);
+      wait_quiet_replay();
+      next_negedge();
+      check_equal($sformatf("Nak retiring %0d at expiry: retrain request after one more Nak",
+                            retiring), first_event_after(retrain_events, 0), due + 1);
+      nak_run <= 8'd250;
+    end
+
+    // expiries while a Nak's replay of four flits runs
+    for (int period = 3; period <= 8; period++) begin
+      longint expected_expiry;
+      settle();
+      send(4);
+      clear_logs();
+      due = cycle + 3;
+      inject_at(1'b1, acked, due);
+      program_timeout_at(period, due);
+      expected_expiry = expiry_after_replay(due, 4, period);
+      wait_cycles(3 * period + 30);
+      next_negedge();
+      check_equal($sformatf("T %0d, expiry during a replay: first replay_timeout event", period),
+                  first_event_after(timeout_events, 0), expected_expiry + 1);
+      check_equal($sformatf("T %0d, expiry during a replay: replay_start events up to it", period),
+                  events_between(replay_start_events, 0, expected_expiry + 1), 2);
+      replay = first_issue_after(START_REPLAY, expected_expiry);
+      check_equal($sformatf("T %0d, expiry during a replay: timeout replay", period),
+                  replay.cycle, expected_expiry + 1);
+    end
+
+    // Nak that retires one flit and replays two at NAK_RUN 1
+    settle();
+    retrain_round();
+    nak_run <= 8'd1;
+    send(3);
+    clear_logs();
+    first_seq = wrap(acked + 1);
+    due = cycle + 3;
+    inject_at(1'b1, acked + 1, due);
+    wait_cycles(12);
+    next_negedge();
+    check_equal("retiring Nak at NAK_RUN 1: retrain_req event", first_event_after(retrain_events, 0),
+                due + 1);
+    check_equal("retiring Nak at NAK_RUN 1: replay_start event",
+                first_event_after(replay_start_events, 0), due + 1);
+    replay = first_issue_after(START_REPLAY, 0);
+    check_equal("retiring Nak at NAK_RUN 1: first replayed flit", replay.cycle, due + 1);
+    check_equal("retiring Nak at NAK_RUN 1: replay SEQ", replay.seq, wrap(first_seq + 1));
+    if (!replayed_between(wrap(first_seq + 2), due + 2, due + 4))
+      fail("retiring Nak at NAK_RUN 1: the replay did not go ahead");
+
+    // the count cleared and stays so until the link leaves Active, then runs again
+    inject_at(1'b1, acked, cycle + 2);
+    wait_quiet_replay();
+    next_negedge();
+    check_equal("retiring Nak at NAK_RUN 1: requests before Retrain", retrain_events.size(), 1);
+    retrain_round();
+    due = cycle + 2;
+    inject_at(1'b1, acked + 1, due);
+    wait_quiet_replay();
+    next_negedge();
+    check_equal("retiring Nak at NAK_RUN 1 after Retrain: retrain_req event",
+                first_event_after(retrain_events, due - 1), due + 1);
+    nak_run <= 8'd250;
+    settle();
+    retrain_round();
+  endtask
+
+  //--------------------------------------------------------------------------
   // Run
   //--------------------------------------------------------------------------
 
@@ -1522,6 +2044,10 @@ module ptm_retry_tb;
       "ack_burst": test_ack_burst();
       "nop_due": test_nop_due();
       "random": test_random();
+      "ack_delay_exact": test_ack_delay_exact();
+      "replay_timeout_exact": test_replay_timeout_exact();
+      "nak_run_exact": test_nak_run_exact();
+      "meetings": test_meetings();
       default: fail($sformatf("unknown test case %s", case_name));
     endcase
 
