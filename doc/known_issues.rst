@@ -76,6 +76,12 @@ Weaknesses
   of the slots and the order queue, in every ``dllp_tx`` line of the unit
   list (``make test TEST=refresh_exact``, ``TEST=refresh_zero`` and
   ``TEST=eligible_exact`` hold the directed cases).
+* The top-level ``timers`` test still checks the ack delay, Nak retry and
+  replay timeout periods at the ports to within 8 cycles of their programmed
+  values. The retry unit testbench checks the ack delay, the replay timer,
+  replay starts and the Nak-run request to the cycle at the unit's
+  interfaces, but the offsets between those interfaces and the ports are
+  not checked by any test.
 * No test sends an RDI beat in the cycle the receive beat count restarts at
   link-up. The specification allows it when the physical layer reports
   Active to one end a cycle or more before the other, which the channel
@@ -186,6 +192,15 @@ Weaknesses
 * The specification leaves open what ``NAK_RETRY`` and ``REFRESH``
   programmed to 0 do, and which sequence numbers ``ERR_LOG`` holds for the
   replay-timeout and retrain classes.
-* No test programs ``ACK_DELAY``, ``REPLAY_TIMEOUT`` or ``NAK_RUN`` to 0 or
-  1, and none checks the transmit-side timing rules to the edge. They were
-  measured with scratch probes only.
+* ``ACK_DELAY``, ``REPLAY_TIMEOUT`` and ``NAK_RUN`` at 0 and 1 are exercised
+  only in the retry unit tests (``ack_delay_exact``, ``replay_timeout_exact``,
+  ``nak_run_exact``). No top-level test programs them to 0 or 1.
+* The section on timers and thresholds of the interface specification still
+  says that software must not program 0 into a timer or threshold register
+  and that a port-level check of a period allows 8 cycles. The sections on
+  flit arbitration, the replay timer and retrain requests now give
+  ``ACK_DELAY``, ``REPLAY_TIMEOUT`` and ``NAK_RUN`` at 0 a meaning and state
+  the timing to the edge. The retry unit tests follow the newer sections.
+* The specification does not say in which cycle the replay on the return to
+  Active starts at the retry unit's interfaces. The unit testbench takes the
+  first cycle in which the link state is Active, which the design matches.
