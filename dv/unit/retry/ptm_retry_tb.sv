@@ -280,7 +280,7 @@ module ptm_retry_tb;
   function automatic void start_replay(input int from);
     if (replay_started_at != cycle) expected.replay_start++;
     replay_started_at = cycle;
-    replay_start_now = 1'b1;
+    replay_start_now  = 1'b1;
     if (from == next_seq) begin
       replay_on = 1'b0;
     end else begin
@@ -728,12 +728,12 @@ module ptm_retry_tb;
       start.kind = START_OPEN;
       start.nop_allowed = nop_due();
       if (!start.nop_allowed)
-        fail($sformatf("flit started with nothing to send (timer %0d, ack owed for %0d)", timer,
-                       owed_for));
+        fail($sformatf(
+             "flit started with nothing to send (timer %0d, ack owed for %0d)", timer, owed_for));
     end
     starts.push_back(start);
     issue_log.push_back('{cycle: cycle, kind: start.kind == START_OPEN ? START_NOP : start.kind,
-                          seq: start.kind == START_OPEN ? wrap(next_seq - 1) : start.seq});
+                        seq: start.kind == START_OPEN ? wrap(next_seq - 1) : start.seq});
     nop_owed = 1'b0;
   endtask
 
@@ -805,11 +805,11 @@ module ptm_retry_tb;
 
       // the event record shows last cycle's replay starts, timeouts and retrain request
       if (events.retry.replay_start !== replay_start_shown)
-        fail($sformatf("replay_start event %b, model %b", events.retry.replay_start,
-                       replay_start_shown));
+        fail($sformatf(
+             "replay_start event %b, model %b", events.retry.replay_start, replay_start_shown));
       if (events.retry.replay_timeout !== timeout_shown)
-        fail($sformatf("replay_timeout event %b, model %b", events.retry.replay_timeout,
-                       timeout_shown));
+        fail($sformatf(
+             "replay_timeout event %b, model %b", events.retry.replay_timeout, timeout_shown));
       if (events.retry.retrain_req !== retrain_shown)
         fail($sformatf("retrain_req event %b, model %b", events.retry.retrain_req, retrain_shown));
       if (events.retry.replay_start) replay_start_events.push_back(cycle);
@@ -956,14 +956,14 @@ module ptm_retry_tb;
     bit active_now;
     bit can_start;
     active_now = link_state == LINK_ACTIVE && last_state == LINK_ACTIVE;
-    can_start = active_now && credit && cycle - last_start >= 2;
+    can_start  = active_now && credit && cycle - last_start >= 2;
 
     // A pending replay and a due ack start in the first cycle they can.
     if (can_start && !issue && replay_pending)
       fail("replay pending with the transmit path free, nothing started");
     if (can_start && !issue && ack_was_due)
-      fail($sformatf("ack owed for %0d cycles, ACK_DELAY %0d, nothing started", owed_for,
-                     ack_delay));
+      fail($sformatf("ack owed for %0d cycles, ACK_DELAY %0d, nothing started", owed_for, ack_delay
+           ));
 
     // ack delay
     if (ack_owed && !issue) owed_for++;
@@ -1051,8 +1051,8 @@ module ptm_retry_tb;
     // output buffer credit
     credit <= reserved < OUT_FLITS && $urandom_range(
         999
-    ) >= credit_block_permille && link_state != LINK_RESET
-        && !(cycle + 1 >= credit_low_from && cycle + 1 < credit_low_until);
+    ) >= credit_block_permille && link_state != LINK_RESET &&
+        !(cycle + 1 >= credit_low_from && cycle + 1 < credit_low_until);
     if (cycle + 1 == timeout_write_at) replay_timeout <= timeout_write_value;
 
     // acks from the far side, or injected ones
@@ -1503,18 +1503,19 @@ module ptm_retry_tb;
   // first start of this kind after the given cycle, or cycle -1
   function automatic issue_t first_issue_after(input start_e kind, input longint from);
     issue_t none;
-    foreach (issue_log[i]) if (issue_log[i].kind == kind && issue_log[i].cycle > from) return issue_log[i];
+    foreach (issue_log[i])
+    if (issue_log[i].kind == kind && issue_log[i].cycle > from) return issue_log[i];
     none.cycle = -1;
-    none.kind = kind;
-    none.seq = -1;
+    none.kind  = kind;
+    none.seq   = -1;
     return none;
   endfunction
 
   function automatic bit replayed_between(input int seq, input longint from, input longint through);
     foreach (issue_log[i])
-      if (issue_log[i].kind == START_REPLAY && issue_log[i].seq == seq
+    if (issue_log[i].kind == START_REPLAY && issue_log[i].seq == seq
           && issue_log[i].cycle >= from && issue_log[i].cycle <= through)
-        return 1'b1;
+      return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1621,7 +1622,7 @@ module ptm_retry_tb;
         next_negedge();
         clear_logs();
         rise = cycle + 1;
-        due = rise + delay;
+        due  = rise + delay;
         if (variant == 3) begin
           credit_low_from  = due;
           credit_low_until = due + 3;
@@ -1645,8 +1646,8 @@ module ptm_retry_tb;
         check_equal($sformatf("ACK_DELAY %0d variant %0d: NOP flit start", delay, variant),
                     nop.cycle, due);
         if (issue_log.size() == 0 || issue_log[0].cycle != nop.cycle)
-          fail($sformatf("ACK_DELAY %0d variant %0d: another start before the NOP flit", delay,
-                         variant));
+          fail($sformatf(
+               "ACK_DELAY %0d variant %0d: another start before the NOP flit", delay, variant));
         credit_low_from  = 0;
         credit_low_until = 0;
         if (variant == 1) begin
@@ -1706,8 +1707,8 @@ module ptm_retry_tb;
       replay = first_issue_after(START_REPLAY, due);
       check_equal($sformatf("T %0d, retiring ack: timeout replay", period), replay.cycle,
                   due + period + 2);
-      check_equal($sformatf("T %0d, retiring ack: replay SEQ", period), replay.seq,
-                  wrap(first_seq + 1));
+      check_equal($sformatf("T %0d, retiring ack: replay SEQ", period), replay.seq, wrap(
+                  first_seq + 1));
 
       // a Nak that retires one of three and replays two, and one that retires nothing
       for (int retiring = 1; retiring >= 0; retiring--) begin
@@ -1715,7 +1716,7 @@ module ptm_retry_tb;
         settle();
         send(3);
         clear_logs();
-        due = cycle + 3;
+        due   = cycle + 3;
         flits = retiring ? 2 : 3;
         inject_at(1'b1, acked + retiring, due);
         program_timeout_at(period, due);
@@ -1861,24 +1862,24 @@ module ptm_retry_tb;
       wait_cycles(2 * PERIOD + 20);
       next_negedge();
       if (offset <= 0) begin
-        check_equal($sformatf("ack at expiry %+0d: replay_timeout events at the expiry", offset),
+        check_equal($sformatf("ack at expiry %0d: replay_timeout events at the expiry", offset),
                     events_between(timeout_events, expiry + 1, expiry + 1), 0);
-        check_equal($sformatf("ack at expiry %+0d: replay_start events at the expiry", offset),
+        check_equal($sformatf("ack at expiry %0d: replay_start events at the expiry", offset),
                     events_between(replay_start_events, expiry + 1, expiry + 1), 0);
-        check_equal($sformatf("ack at expiry %+0d: next replay_timeout event", offset),
+        check_equal($sformatf("ack at expiry %0d: next replay_timeout event", offset),
                     first_event_after(timeout_events, expiry), expiry + offset + PERIOD + 2);
         replay = first_issue_after(START_REPLAY, expiry);
-        check_equal($sformatf("ack at expiry %+0d: timeout replay", offset), replay.cycle,
+        check_equal($sformatf("ack at expiry %0d: timeout replay", offset), replay.cycle,
                     expiry + offset + PERIOD + 2);
-        check_equal($sformatf("ack at expiry %+0d: replay SEQ", offset), replay.seq,
-                    wrap(first_seq + 2));
+        check_equal($sformatf("ack at expiry %0d: replay SEQ", offset), replay.seq, wrap(
+                    first_seq + 2));
       end else begin
         check_equal("ack after expiry: replay_timeout event", first_event_after(timeout_events, 0),
                     expiry + 1);
-        check_equal("ack after expiry: replay_start event",
-                    first_event_after(replay_start_events, 0), expiry + 1);
-        check_equal("ack after expiry: first replayed flit",
-                    first_issue_after(START_REPLAY, 0).cycle, expiry + 1);
+        check_equal("ack after expiry: replay_start event", first_event_after(replay_start_events, 0
+                    ), expiry + 1);
+        check_equal("ack after expiry: first replayed flit", first_issue_after(START_REPLAY, 0
+                    ).cycle, expiry + 1);
         if (replayed_between(wrap(first_seq + 1), expiry + 2, expiry + PERIOD))
           fail("ack after expiry: the replay sent a flit retired in its first cycle");
         if (!replayed_between(wrap(first_seq + 2), expiry + 2, expiry + 8))
@@ -1909,8 +1910,8 @@ module ptm_retry_tb;
       replay = first_issue_after(START_REPLAY, 0);
       check_equal($sformatf("Nak retiring %0d at expiry: first replayed flit", retiring),
                   replay.cycle, expiry + 1);
-      check_equal($sformatf("Nak retiring %0d at expiry: replay SEQ", retiring), replay.seq,
-                  wrap(first_seq + retiring));
+      check_equal($sformatf("Nak retiring %0d at expiry: replay SEQ", retiring), replay.seq, wrap(
+                  first_seq + retiring));
       check_equal($sformatf("Nak retiring %0d at expiry: retrain requests", retiring),
                   retrain_events.size(), 0);
 
@@ -1919,8 +1920,9 @@ module ptm_retry_tb;
       inject_at(1'b1, acked, due);
       wait_quiet_replay();
       next_negedge();
-      check_equal($sformatf("Nak retiring %0d at expiry: retrain request after one more Nak",
-                            retiring), first_event_after(retrain_events, 0), due + 1);
+      check_equal($sformatf(
+                  "Nak retiring %0d at expiry: retrain request after one more Nak", retiring),
+                  first_event_after(retrain_events, 0), due + 1);
       nak_run <= 8'd250;
     end
 
@@ -1941,8 +1943,8 @@ module ptm_retry_tb;
       check_equal($sformatf("T %0d, expiry during a replay: replay_start events up to it", period),
                   events_between(replay_start_events, 0, expected_expiry + 1), 2);
       replay = first_issue_after(START_REPLAY, expected_expiry);
-      check_equal($sformatf("T %0d, expiry during a replay: timeout replay", period),
-                  replay.cycle, expected_expiry + 1);
+      check_equal($sformatf("T %0d, expiry during a replay: timeout replay", period), replay.cycle,
+                  expected_expiry + 1);
     end
 
     // Nak that retires one flit and replays two at NAK_RUN 1
@@ -1956,10 +1958,10 @@ module ptm_retry_tb;
     inject_at(1'b1, acked + 1, due);
     wait_cycles(12);
     next_negedge();
-    check_equal("retiring Nak at NAK_RUN 1: retrain_req event", first_event_after(retrain_events, 0),
-                due + 1);
-    check_equal("retiring Nak at NAK_RUN 1: replay_start event",
-                first_event_after(replay_start_events, 0), due + 1);
+    check_equal("retiring Nak at NAK_RUN 1: retrain_req event", first_event_after(retrain_events, 0
+                ), due + 1);
+    check_equal("retiring Nak at NAK_RUN 1: replay_start event", first_event_after(
+                replay_start_events, 0), due + 1);
     replay = first_issue_after(START_REPLAY, 0);
     check_equal("retiring Nak at NAK_RUN 1: first replayed flit", replay.cycle, due + 1);
     check_equal("retiring Nak at NAK_RUN 1: replay SEQ", replay.seq, wrap(first_seq + 1));
@@ -1976,8 +1978,29 @@ module ptm_retry_tb;
     inject_at(1'b1, acked + 1, due);
     wait_quiet_replay();
     next_negedge();
-    check_equal("retiring Nak at NAK_RUN 1 after Retrain: retrain_req event",
-                first_event_after(retrain_events, due - 1), due + 1);
+    check_equal("retiring Nak at NAK_RUN 1 after Retrain: retrain_req event", first_event_after(
+                retrain_events, due - 1), due + 1);
+
+    // at NAK_RUN 2 a retiring Nak after a Nak leaves the run at 1, not 2
+    settle();
+    retrain_round();
+    nak_run <= 8'd2;
+    send(4);
+    clear_logs();
+    inject_at(1'b1, acked, cycle + 2);
+    wait_quiet_replay();
+    next_negedge();
+    inject_at(1'b1, acked + 1, cycle + 2);
+    wait_quiet_replay();
+    next_negedge();
+    check_equal("retiring Nak after a Nak at NAK_RUN 2: retrain requests", retrain_events.size(),
+                0);
+    due = cycle + 2;
+    inject_at(1'b1, acked, due);
+    wait_quiet_replay();
+    next_negedge();
+    check_equal("retiring Nak after a Nak at NAK_RUN 2: retrain request after one more Nak",
+                first_event_after(retrain_events, 0), due + 1);
     nak_run <= 8'd250;
     settle();
     retrain_round();
