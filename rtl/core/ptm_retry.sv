@@ -455,11 +455,12 @@ module ptm_retry #(
       ev_q.retrain_req    <= retrain_fire;
       ev_q.replay_active  <= replay_q;
       ev_q.flush_flits    <= flush ? FLUSH_W'(unacked_q) : '0;
-      if (ack.rx_valid) begin
+      // A bad ack or a Nak for a retired flit logs what arrived, anything else the replay range
+      if (ack_bad || nak_behind) begin
         ev_q.log_seq <= LOG_W'(ack.rx_seq);
         ev_q.log_ref <= LOG_W'(acked_q);
       end else begin
-        ev_q.log_seq <= LOG_W'(acked_q + SEQ_ONE);
+        ev_q.log_seq <= LOG_W'(replay_restart_seq);
         ev_q.log_ref <= LOG_W'(last_q);
       end
     end
