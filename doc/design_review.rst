@@ -4,8 +4,11 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan, once it had
-been fixed, found five more cases (P1 to P5). Every fix below is in the
-interface specification and the architecture. No requirement was eased.
+been fixed, found five more cases (P1 to P5). A later review of the code
+found nine more points (C1 to C9). For each of those, a test that shows the
+point on the design as it stood was added first, and the fix followed. Every
+fix below is in the interface specification and the architecture. No
+requirement was eased.
 
 A test named here is in the top-level or the unit test list. The table does
 not say whether a test passes today, which the known issues list does.
@@ -153,7 +156,87 @@ not say whether a test passes today, which the known issues list does.
      - medium
      - 32 rows, 0 to 15 for DLLPs and 16 to 31 for Optimized_Update_FCs.
      - rows_32, fc_replace_replay, dllp_tx classify, regs
-
+   * - C1
+     - A Nak starts a replay while the RDI output buffer is full and
+       ``rdi_pl_trdy`` stays low for ten cycles. The retry unit had read bank
+       0 ahead and used the data cycles later, which the macro views do not
+       promise. A macro whose outputs change between reads would have sent a
+       corrupted flit with a good CRC.
+     - high
+     - Bank 0 is read again in every cycle of a replay, so read data is used
+       only in the cycle after its read. The simulation models of the macro
+       and of the plain array scramble their outputs in every other cycle,
+       and the retry checker asserts the rule for both banks.
+     - replay_backpressure, replay_backpressure_macro, replay_storm_macro,
+       retry nak_mid_replay_macro, retry random_a_macro
+   * - C2
+     - Timers were checked only to within 8 cycles, so a compare off by one
+       or two cycles passed, and the values 0 and 1 had no specified
+       meaning. ``REPLAY_TIMEOUT`` = 0 replayed every other cycle.
+     - medium
+     - Every timer has an exact rule at the ports and at its unit's
+       interfaces. ``ACK_DELAY`` = 0 adds no wait, and 0 turns off
+       ``REPLAY_TIMEOUT``, ``NAK_RETRY``, ``REFRESH`` and the Retrain
+       requests of ``NAK_RUN``.
+     - retry ack_delay_exact, retry replay_timeout_exact, retry
+       nak_run_exact, dllp_tx refresh_exact, dllp_tx refresh_zero, timers,
+       timers_zero
+   * - C3
+     - A replay timeout in the cycle of a retiring ack, and a Nak that both
+       retires flits and asks for a replay with ``NAK_RUN`` at 1. Planted
+       faults in the retry unit survived both.
+     - medium
+     - The specification states each outcome. The retirement wins over the
+       timeout, and the retiring Nak requests Retrain while its replay goes
+       ahead.
+     - retry meetings, with the planted faults listed in the test plan
+   * - C4
+     - ``ERR_LOG`` held unspecified sequence numbers for the replay-timeout
+       and retrain classes, and a timeout that met a non-retiring ack logged
+       the ack.
+     - low
+     - The log fields are specified for every class, with a bit that tells a
+       Retrain from the receive Nak retry run. The retry unit logs the
+       replay range unless the error is a bad ack or a Nak for a retired
+       flit.
+     - irq_classes, lost_ack, nak_run_retrain, nop_only_retrain
+   * - C5
+     - A beat in the cycle the receive framing restarts at link-up, which
+       happens when the physical layer reports Active to the two ends a
+       cycle or more apart. The channel model never did this.
+     - medium
+     - The channel model reports link states to the two ends up to three
+       cycles apart in every test, drawn from the seed.
+     - linkup_restart_beat, and every random test
+   * - C6
+     - The scoreboard checked the receive-decision counters as nonzero and
+       DLLP freshness with a margin of three cycles.
+     - medium
+     - The reference model judges every flit at each RDI input and predicts
+       every receive-decision counter. The cycle in which an accepted DLLP
+       can be picked is specified, and every flit's DLP is checked against
+       it.
+     - every top-level test, dllp_tx eligible_exact
+   * - C7
+     - No test plan named the cover points that must exist.
+     - low
+     - The test plan lists every bad input, corner case, review finding,
+       reset and mode with its cover point and tests, and the coverage run
+       fails on a row that is missing or not hit.
+     - ``make coverage``
+   * - C8
+     - A CRC error in the SEQ byte had never been logged, because the random
+       corruption never fell there.
+     - low
+     - Directed tests flip each bit of the SEQ and the ACK_SEQ byte.
+     - crc_seq_byte, crc_ack_byte
+   * - C9
+     - The README gave the Update_FC figure as a condition of the
+       specification instead of the requirement as written.
+     - low
+     - The README gives the requirement, and for each width how many
+       accepted Update_FCs took more than two flits and the most any took.
+     - throughput, throughput_w32
 
 The budgets held when the reviewers recomputed them: the ack loop at a
 100-cycle round trip is 122 to 124 cycles against the 128 that 64 flits last,
