@@ -821,7 +821,8 @@ Nak scheduling and Nak retry
 Scheduling a Nak opens a Nak episode, is counted in ``CNT_RX_NAK_SCHED`` and
 requests a Nak from the transmit side. The request stays until a flit carrying
 it is started, and exactly that flit has the Nak bit set. A request that is
-still waiting when its episode closes is withdrawn, so no flit carries it.
+still waiting after the edge at which its episode closes is withdrawn, so
+no later flit carries it.
 A Nak flit that is still in the output buffer when the link state enters
 Reset is discarded with the buffer. The Nak carries
 ACK_SEQ = expected - 1. While the episode is open, further errors schedule
@@ -1724,9 +1725,10 @@ Requests that meet
      - The flit carries the Nak, which also acknowledges up to ACK_SEQ.
    * - An ack becoming owed and a flit carrying ACK_SEQ being started
      - The ack stays owed.
-   * - A Nak episode closing before its requested Nak is sent
-     - The order is free. The Nak may be sent or withdrawn, and either is
-       harmless because its ACK_SEQ is current.
+   * - A Nak episode closing while its requested Nak waits
+     - A flit whose start edge is the edge at which the episode closes
+       still carries the Nak. A request not carried by then is withdrawn.
+       Either is harmless because its ACK_SEQ is current.
    * - A replay pending, a complete new flit and a NOP flit due
      - Replay first, then the new flit, then the NOP flit.
    * - Retrain requests from the Nak run and the Nak retry run
