@@ -95,6 +95,8 @@ module ptm_tb_monitor
       return;
     end
     check_ack(flit[8*ACK_BYTE+:8]);
+    wire_commit[SIDE].push_back(start_cycle - 1);
+    wire_dlp[SIDE].push_back({flit[HDR_DLP_FLAG_BIT], flit[8*DLP_BYTE+:32]});
     if (flit[HDR_NAK_BIT]) begin
       nak_start[SIDE].push_back(start_cycle);
       ptm_ref_rx_nak_flit(model[FAR], 1, cycle);
@@ -121,16 +123,22 @@ module ptm_tb_monitor
       end
     end else if (result == WIRE_REPLAY_START) begin
       string cause;
+      int code;
       if (last_retrain_cycle > last_replay_cycle) begin
         cause = "retrain";
+        code = 2;
         replays_retrain[SIDE]++;
       end else if (last_nak_cycle > last_replay_cycle) begin
         cause = $sformatf("Nak ACK_SEQ %0d at cycle %0d", last_nak_seq, last_nak_cycle);
+        code = 0;
         replays_nak[SIDE]++;
       end else begin
         cause = "timeout";
+        code = 1;
         replays_timeout[SIDE]++;
       end
+      replay_start_list[SIDE].push_back(start_cycle);
+      replay_cause_list[SIDE].push_back(code);
       replays[SIDE]++;
       last_replay_cycle = start_cycle;
       replay_started[SIDE] = start_cycle;
@@ -165,6 +173,7 @@ module ptm_tb_monitor
       if (ptm_ref_stat(model[SIDE], STAT_REPLAYING) != 0) naks_in_replay[SIDE]++;
       last_nak_cycle = cycle;
       last_nak_seq = flit[8*ACK_BYTE+:8];
+      nak_arrival[SIDE].push_back(cycle);
     end
   endfunction
 

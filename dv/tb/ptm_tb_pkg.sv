@@ -208,6 +208,16 @@ package ptm_tb_pkg;
   longint replay_started[2];
   bit error_seen[2];
 
+  // per side, in wire order: commit edge, DLP and flag of every flit that left RDI, and the
+  // start cycle of every replay with its cause (0 Nak, 1 timeout, 2 retrain)
+  longint wire_commit[2][$];
+  logic [32:0] wire_dlp[2][$];
+  longint replay_start_list[2][$];
+  int replay_cause_list[2][$];
+
+  // per side: the edge that sampled beat 1 of every CRC-good Nak flit on rdi_pl_data
+  longint nak_arrival[2][$];
+
   function automatic void tb_error(string text);
     errors++;
     $error("cycle %0d: %s", cycle, text);

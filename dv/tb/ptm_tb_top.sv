@@ -1091,61 +1091,6 @@ module ptm_tb_top
     stop_and_drain();
   endtask
 
-  // Timer periods seen at the ports, each within the specification's tolerance of 8 cycles.
-  function automatic void expect_period(string name, longint seen, int programmed);
-    $display("%s: programmed %0d cycles, seen %0d between the port events", name, programmed,
-             seen);
-    if (seen < programmed - 8 || seen > programmed + 8)
-      tb_error($sformatf("%s period %0d, programmed %0d", name, seen, programmed));
-  endfunction
-
-  task automatic test_timers();
-    int ack_delay = 50;
-    int nak_retry = 300;
-    int replay_timeout = 500;
-    int waited;
-    int nops;
-    reset_both();
-    apb_write(REG_ACK_DELAY, ack_delay);
-    apb_write(REG_NAK_RETRY, nak_retry);
-    apb_write(REG_REPLAY_TIMEOUT, replay_timeout);
-    configure(SIDE_BOTH, 1'b0);
-    wait_link_up();
-    dllp_on = '{1'b0, 1'b0};
-    send(0, 0);
-    repeat (300) @(posedge clk);
-
-    // ack delay: a NOP flit carries the ack for a lone flit
-    nops = nops_sent[SIDE_A];
-    flits_left[SIDE_B] = 1;
-    waited = 0;
-    while (nops_sent[SIDE_A] == nops && waited++ < 2000) @(posedge clk);
-    expect_period("ACK_DELAY", nop_start[SIDE_A] - payload_arrival[SIDE_A], ack_delay);
-    repeat (300) @(posedge clk);
-
-    // replay timeout: the acks for a lone flit are lost
-    blackout[SIDE_B] = 1'b1;
-    flits_left[SIDE_A] = 1;
-    wait_for(COUNT_TIMEOUT_REPLAYS, SIDE_A, 1, 3000, "a replay timeout");
-    expect_period("REPLAY_TIMEOUT", replay_started[SIDE_A] - new_start[SIDE_A], replay_timeout);
-    blackout[SIDE_B] = 1'b0;
-    wait_drained(20000, 1'b0, 600);
-
-    // Nak retry: the flits that would end the Nak episode are lost
-    nak_start[SIDE_B].delete();
-    blackout[SIDE_A] = 1'b1;
-    flits_left[SIDE_A] = 1;
-    waited = 0;
-    while (nak_start[SIDE_B].size() < 2 && waited++ < 3000) @(posedge clk);
-    if (nak_start[SIDE_B].size() < 2) tb_error("B did not repeat its Nak");
-    else expect_period("NAK_RETRY", nak_start[SIDE_B][1] - nak_start[SIDE_B][0], nak_retry);
-    blackout[SIDE_A] = 1'b0;
-    wait_drained();
-    final_checks(1'b0);
-    print_counters();
-  endtask
-
-
   // Random traffic settings with link events, resets and error bursts thrown in.
   task automatic test_stress();
     ptm_rng rng = new(longint'(seed) * 97 + 3);
@@ -1429,6 +1374,7 @@ module ptm_tb_top
   end
 
   `include "ptm_tb_cases.svh"
+  `include "ptm_tb_timers.svh"
 
   // Starts the run, picks the test and reports.
   initial begin
@@ -1487,6 +1433,7 @@ module ptm_tb_top
       "link_toggle": test_link_toggle();
       "mode_switch": test_mode_switch();
       "timers": test_timers();
+      "timers_zero": test_timers_zero();
       "stress", "stress_w32": test_stress();
       "bad_seq_window":
       test_bad_rx(SIDE_A, HIT_PAYLOAD, FAULT_SEQ_AHEAD, CNT_RX_OUT_OF_WINDOW, ERR_RX_OUT_OF_WINDOW);
