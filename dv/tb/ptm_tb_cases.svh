@@ -312,6 +312,7 @@
 
   task automatic test_nop_only_retrain();
     int unsigned status;
+    int unsigned log;
     longint delivered_before;
     int waited = 0;
 
@@ -319,11 +320,24 @@
     dllp_interval = '{100, 60};
     repeat (500) @(posedge clk);
 
-    // every NOP flit from A is corrupted until B gives up on its Naks
+    // Every NOP flit from A is corrupted until B gives up on its Naks. A sends nothing of its
+    // own accord once its DLLPs stop, so one more DLLP makes the first NOP flit due.
     dllp_on[SIDE_A] = 1'b0;
+    repeat (200) @(posedge clk);
     blackout[SIDE_A] = 1'b1;
+    dllp_interval[SIDE_A] = 1;
+    dllp_on[SIDE_A] = 1'b1;
+    while (fdi_lp_dllp_valid[SIDE_A] !== 1'b1 && waited++ < 20) @(posedge clk);
+    dllp_on[SIDE_A] = 1'b0;
+    waited = 0;
     wait_for(COUNT_RETRAINS, SIDE_A, 1, 6000, "a retrain");
     blackout[SIDE_A] = 1'b0;
+
+    // B's first error is that NOP flit: SEQ 255, since A has sent no payload flit, expected 0
+    apb_read(REG_ERR_LOG, log, SIDE_B);
+    if (log != (32'h8000_0000 | ERR_RX_CRC << 16 | 32'hFF00))
+      tb_error($sformatf("B: ERR_LOG %08x after the corrupted NOP flits, expected %08x", log,
+                         32'h8000_0000 | ERR_RX_CRC << 16 | 32'hFF00));
     wait_link_state(LINK_RETRAIN, 100);
 
     // one DLLP offered during Retrain waits for Active
