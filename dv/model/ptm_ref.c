@@ -9,9 +9,6 @@
 
 #include "ptm_regs.h"
 
-/* A DLLP whose last beat came this many cycles before a flit started must beat an older value. */
-#define PTM_REF_PICK_SLACK 3
-
 /* A counter shows an event to a read whose setup phase is this many cycles after the transfer. */
 #define PTM_REF_COUNT_LAG 16
 
@@ -72,6 +69,43 @@ typedef struct {
   int64_t cleared;
 } ptm_ref_events_t;
 
+/* The transmit DLLP store as the ports see it. Accepts and flushes wait in edge order until a
+   commit point needs them, because a flit's DLP is known only when its beat 1 leaves. */
+typedef struct {
+  int64_t edge;
+  int flush;
+  uint32_t value;
+  int ofc;
+  int ofc_changed;
+} ptm_ref_store_event_t;
+
+typedef struct {
+  int64_t edge;
+  uint32_t word;
+} ptm_ref_row_version_t;
+
+typedef struct {
+  ptm_ref_row_version_t *versions;
+  int64_t count;
+  int64_t capacity;
+} ptm_ref_row_history_t;
+
+typedef struct {
+  uint32_t value[PTM_REF_SLOTS];
+  int ofc[PTM_REF_SLOTS];
+  int waiting[PTM_REF_SLOTS];
+  int queue[PTM_REF_SLOTS];
+  int length;
+  ptm_ref_store_event_t *events;
+  int64_t first;
+  int64_t count;
+  int64_t capacity;
+  ptm_ref_row_history_t rows[PTM_REF_ROWS];
+  int64_t replaced;
+  int64_t dropped;
+  int64_t picked;
+} ptm_ref_store_t;
+
 /* receive side of the adapter at the far end */
 typedef struct {
   int state;
@@ -105,6 +139,7 @@ struct ptm_ref {
   int64_t start_capacity;
 
   ptm_ref_rx_t rx;
+  ptm_ref_store_t store;
 
   int64_t stats[PTM_REF_STAT_NUM];
   int64_t latency[PTM_REF_LAT_BINS];
@@ -381,6 +416,138 @@ static int64_t find_entry(ptm_ref_t *ref, uint32_t dllp, int ofc, int *slot_out)
   return -1;
 }
 
+/* exact DLLP store */
+
+static uint32_t row_at(const ptm_ref_row_history_t *history, int64_t accept_edge) {
+  for (int64_t i = history->count - 1; i >= 0; i--)
+    if (history->versions[i].edge < accept_edge) return history->versions[i].word;
+  return 0;
+}
+
+/* A row write whose access phase ends at edge W is seen by classifications from edge W + 1. */
+void ptm_ref_row_write(void *handle, int row, uint32_t data, int strobe, int64_t edge) {
+  ptm_ref_store_t *store = &((ptm_ref_t *)handle)->store;
+  if (row < 0 || row >= PTM_REF_ROWS) return;
+  ptm_ref_row_history_t *history = &store->rows[row];
+  uint32_t word = row_at(history, INT64_MAX);
+  for (int lane = 0; lane < 4; lane++)
+    if (strobe >> lane & 1) word = (word & ~(0xFFu << 8 * lane)) | (data & 0xFFu << 8 * lane);
+  word &= PTM_DCLS_VALID | PTM_DCLS_REPLACE | PTM_DCLS_SLOT_MASK | PTM_DCLS_MASK_MASK |
+          PTM_DCLS_MATCH_MASK;
+  history->versions = (ptm_ref_row_version_t *)grow(history->versions, &history->capacity,
+                                                    history->count + 1, sizeof *history->versions);
+  history->versions[history->count].edge = edge;
+  history->versions[history->count].word = word;
+  history->count++;
+}
+
+void ptm_ref_rows_reset(void *handle, int64_t edge) {
+  for (int row = 0; row < PTM_REF_ROWS; row++) {
+    ptm_ref_row_history_t *history = &((ptm_ref_t *)handle)->store.rows[row];
+    if (row_at(history, INT64_MAX) != 0) ptm_ref_row_write(handle, row, 0, 0xF, edge);
+  }
+}
+
+static void store_push(ptm_ref_store_t *store, const ptm_ref_store_event_t *event) {
+  if (store->first > 4096 && store->first * 2 > store->count) {
+    memmove(store->events, store->events + store->first,
+            (size_t)(store->count - store->first) * sizeof *store->events);
+    store->count -= store->first;
+    store->first = 0;
+  }
+  store->events = (ptm_ref_store_event_t *)grow(store->events, &store->capacity,
+                                                store->count + 1, sizeof *store->events);
+  store->events[store->count++] = *event;
+}
+
+/* the last beat of a DLLP was sampled at edge accept_edge - 1 */
+void ptm_ref_store_accept(void *handle, uint32_t value, int ofc, int ofc_changed,
+                          int64_t accept_edge) {
+  ptm_ref_store_event_t event = {accept_edge, 0, value, ofc, ofc_changed};
+  store_push(&((ptm_ref_t *)handle)->store, &event);
+}
+
+/* the link state is Reset in the cycle that ends at this edge */
+void ptm_ref_store_flush(void *handle, int64_t edge) {
+  ptm_ref_store_event_t event = {edge, 1, 0, 0, 0};
+  store_push(&((ptm_ref_t *)handle)->store, &event);
+}
+
+static void store_apply(ptm_ref_store_t *store, const ptm_ref_store_event_t *event) {
+  if (event->flush) {
+    memset(store->waiting, 0, sizeof store->waiting);
+    store->length = 0;
+    return;
+  }
+  if (event->ofc_changed || event->value == 0 || (event->ofc && event->value >> 31)) return;
+  int first = event->ofc ? PTM_REF_ROWS / 2 : 0;
+  for (int row = first; row < first + PTM_REF_ROWS / 2; row++) {
+    uint32_t word = row_at(&store->rows[row], event->edge);
+    uint32_t match = word & 0xFF;
+    uint32_t mask = word >> 8 & 0xFF;
+    if (!(word & PTM_DCLS_VALID) || ((event->value & mask) != (match & mask))) continue;
+    int slot = (int)(word >> 16 & 0xF);
+    if (!store->waiting[slot]) {
+      store->waiting[slot] = 1;
+      store->queue[store->length++] = slot;
+    } else if (word & PTM_DCLS_REPLACE) {
+      store->replaced++;
+    } else {
+      store->dropped++;
+      return;
+    }
+    store->value[slot] = event->value;
+    store->ofc[slot] = event->ofc;
+    return;
+  }
+}
+
+/* Brings the store to the edge just before a commit point, or to the end of the run. */
+static void store_advance(ptm_ref_store_t *store, int64_t commit) {
+  while (store->first < store->count) {
+    ptm_ref_store_event_t *event = &store->events[store->first];
+    if (event->flush ? event->edge > commit : event->edge > commit - 1) break;
+    store_apply(store, event);
+    store->first++;
+  }
+}
+
+/* The flit committed at this edge takes the head of the queue, or a NOP DLLP. */
+static int store_pick(ptm_ref_t *ref, const uint8_t *bytes, int64_t commit) {
+  ptm_ref_store_t *store = &ref->store;
+  uint32_t expected = 0;
+  int expected_flag = 0;
+  store_advance(store, commit);
+  if (store->length > 0) {
+    int slot = store->queue[0];
+    expected = store->value[slot];
+    expected_flag = store->ofc[slot];
+    store->waiting[slot] = 0;
+    memmove(store->queue, store->queue + 1, (size_t)(store->length - 1) * sizeof *store->queue);
+    store->length--;
+    store->picked++;
+  }
+  int flag = bytes[0] >> 4 & 1;
+  uint32_t dlp = le32(bytes + 248);
+  if (flag != expected_flag || dlp != expected)
+    return fail(ref,
+                "flit committed at edge %lld carries DLP %08x flag %d, the store gives %08x flag "
+                "%d with %d slots waiting",
+                (long long)commit, dlp, flag, expected, expected_flag, store->length);
+  return 0;
+}
+
+int64_t ptm_ref_store_count(void *handle, int which) {
+  ptm_ref_store_t *store = &((ptm_ref_t *)handle)->store;
+  store_advance(store, INT64_MAX);
+  switch (which) {
+    case 0: return store->picked;
+    case 1: return store->replaced;
+    case 2: return store->dropped;
+    default: return -1;
+  }
+}
+
 /* flits leaving the transmitter on RDI */
 
 static void wire_start(ptm_ref_t *ref, int64_t cycle) {
@@ -419,15 +586,6 @@ static int wire_dlp(ptm_ref_t *ref, const uint8_t *bytes, int64_t start_cycle) {
   if (j <= store->last_wire)
     return fail(ref, "slot %d sent DLLP %08x (accepted #%lld) after #%lld", slot, dlp,
                 (long long)j, (long long)store->last_wire);
-  for (int64_t k = j + 1; k < store->count; k++) {
-    ptm_ref_entry_t *newer = &store->entries[k];
-    if (newer->accept_cycle + PTM_REF_PICK_SLACK > start_cycle) break;
-    if (newer->replace)
-      return fail(ref,
-                  "slot %d sent stale DLLP %08x in a flit started at cycle %lld, %08x replaced it "
-                  "at cycle %lld",
-                  slot, dlp, (long long)start_cycle, newer->value, (long long)newer->accept_cycle);
-  }
 
   ptm_ref_entry_t *entry = &store->entries[j];
   int64_t flits = starts_after(ref, entry->accept_cycle, start_cycle);
@@ -464,6 +622,7 @@ int ptm_ref_wire_flit(void *handle, const ptm_ref_word_t *words, int64_t start_c
     for (int b = 4; b < 248; b++)
       if (bytes[b]) return fail(ref, "NOP flit with payload byte %d = %02x", b, bytes[b]);
     wire_start(ref, start_cycle);
+    if (store_pick(ref, bytes, start_cycle - 1)) return PTM_REF_FAIL;
     if (wire_dlp(ref, bytes, start_cycle)) return PTM_REF_FAIL;
     ref->stats[PTM_REF_STAT_WIRE_NOP]++;
     return PTM_REF_WIRE_NOP;
@@ -515,7 +674,7 @@ int ptm_ref_wire_flit(void *handle, const ptm_ref_word_t *words, int64_t start_c
   if (link->flits[i].dlp_fixed) {
     if (!(bytes[0] >> 4 & 1) || memcmp(bytes + 248, sent + 248, 4))
       return fail(ref, "flit %lld SEQ %d lost its Flit_Marker", (long long)i, seq);
-  } else if (wire_dlp(ref, bytes, start_cycle)) {
+  } else if (store_pick(ref, bytes, start_cycle - 1) || wire_dlp(ref, bytes, start_cycle)) {
     return PTM_REF_FAIL;
   }
   return result;

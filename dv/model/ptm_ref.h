@@ -89,6 +89,12 @@ int ptm_ref_tx_dllp(void *ref, int slot, uint32_t dllp);
 int ptm_ref_tx_ofc(void *ref, int slot, uint32_t dllp);
 void ptm_ref_set_cycle(void *ref, int64_t cycle);
 
+void ptm_ref_row_write(void *ref, int row, uint32_t data, int strobe, int64_t edge);
+void ptm_ref_rows_reset(void *ref, int64_t edge);
+void ptm_ref_store_accept(void *ref, uint32_t value, int ofc, int ofc_changed, int64_t accept_edge);
+void ptm_ref_store_flush(void *ref, int64_t edge);
+int64_t ptm_ref_store_count(void *ref, int which);
+
 int ptm_ref_wire_flit(void *ref, const ptm_ref_word_t *flit, int64_t start_cycle, int *index);
 int ptm_ref_arrived(void *ref, const ptm_ref_word_t *flit);
 int ptm_ref_rx_flit(void *ref, const ptm_ref_word_t *bytes, ptm_ref_word_t *out);

@@ -9,6 +9,9 @@ module ptm_tb_monitor
     input logic              clk,
     input logic              rst_n,
     input logic [       1:0] state,
+    input logic              lp_dllp_valid,
+    input logic [DLLP_W-1:0] lp_dllp,
+    input logic              lp_dllp_ofc,
     input logic              rdi_lp_valid,
     input beat_t             rdi_lp_data,
     input logic              rdi_pl_trdy,
@@ -38,6 +41,7 @@ module ptm_tb_monitor
   beat_t held_data;
   beat_t shown_data;
   longint shown_since;
+  longint reset_seen;
   longint last_replay_cycle;
   logic [7:0] last_ack;
 
@@ -51,6 +55,14 @@ module ptm_tb_monitor
   longint last_nak_cycle;
   int last_nak_seq;
   longint last_retrain_cycle;
+
+  // DLLPs taken on fdi_lp_dllp
+  int lp_beat;
+  logic [31:0] lp_word;
+  bit lp_ofc;
+  bit lp_ofc_changed;
+  bit lp_complete;
+  bit store_flushed;
 
   // FDI receive
   bit fdi_beat_one;
@@ -214,6 +226,41 @@ module ptm_tb_monitor
     if (state == LINK_RETRAIN) last_retrain_cycle = cycle;
     if (state == LINK_ERROR) error_seen[SIDE] = 1'b1;
 
+    // DLLPs into the transmit store model: the last beat is sampled at edge L and the DLLP is
+    // accepted at L + 1 unless the link state is Reset in the cycle ending there
+    if (in_reset) begin
+      lp_beat = 0;
+      lp_complete = 1'b0;
+      if (!store_flushed) begin
+        ptm_ref_store_flush(model[SIDE], cycle);
+        if (trace) $display("cycle %0d: %s: DLLP store flushed", cycle, side_name(SIDE));
+      end
+      store_flushed = 1'b1;
+    end else begin
+      store_flushed = 1'b0;
+      if (lp_complete) begin
+        ptm_ref_store_accept(model[SIDE], lp_word, int'(lp_ofc), int'(lp_ofc_changed), cycle);
+        if (trace)
+          $display("cycle %0d: %s: DLLP %08x ofc %0d accepted", cycle, side_name(SIDE), lp_word,
+                   lp_ofc);
+      end
+      lp_complete = 1'b0;
+      if (lp_dllp_valid === 1'b1) begin
+        if (lp_beat == 0) begin
+          lp_ofc = lp_dllp_ofc;
+          lp_ofc_changed = 1'b0;
+        end else if (lp_dllp_ofc !== lp_ofc) begin
+          lp_ofc_changed = 1'b1;
+        end
+        lp_word[lp_beat*DLLP_W+:DLLP_W] = lp_dllp;
+        lp_beat++;
+        if (lp_beat == DLLP_BEATS) begin
+          lp_complete = 1'b1;
+          lp_beat = 0;
+        end
+      end
+    end
+
     // RDI output: every beat that transfers is checked as part of its flit
     if (held && state == LINK_ACTIVE && (!rdi_lp_valid || rdi_lp_data != held_data))
       tb_error($sformatf("%s: rdi_lp_valid or rdi_lp_data changed before the beat transferred",
@@ -231,12 +278,15 @@ module ptm_tb_monitor
     if (in_reset) begin
       out_beat_one = 1'b0;
       start_valid = 1'b0;
+      reset_seen = cycle;
     end else begin
       if (rdi_lp_valid && state != LINK_ACTIVE)
         tb_error($sformatf("%s: rdi_lp_valid outside Active", side_name(SIDE)));
       if (rdi_lp_valid && !out_beat_one && !start_valid) begin
+        // The output register keeps its data through Reset, and the first flit after it may
+        // load the same beat 0. That load happened at the edge before valid first showed.
         start_valid = 1'b1;
-        start_cycle = shown_since;
+        start_cycle = shown_since > reset_seen ? shown_since : cycle;
         if (rdi_lp_data[HDR_NAK_BIT]) ptm_ref_rx_nak_flit(model[FAR], 0, start_cycle);
       end
       if (rdi_lp_valid && out_beat_one && !beat1_seen) begin

@@ -29,6 +29,15 @@ package ptm_tb_pkg;
   import "DPI-C" function int ptm_ref_tx_ofc(input chandle handle, input int slot,
                                             input int unsigned dllp);
   import "DPI-C" function void ptm_ref_set_cycle(input chandle handle, input longint cycle);
+  import "DPI-C" function void ptm_ref_row_write(input chandle handle, input int row,
+                                                input int unsigned data, input int strobe,
+                                                input longint at_edge);
+  import "DPI-C" function void ptm_ref_rows_reset(input chandle handle, input longint at_edge);
+  import "DPI-C" function void ptm_ref_store_accept(input chandle handle, input int unsigned value,
+                                                   input int ofc, input int ofc_changed,
+                                                   input longint accept_edge);
+  import "DPI-C" function void ptm_ref_store_flush(input chandle handle, input longint at_edge);
+  import "DPI-C" function longint ptm_ref_store_count(input chandle handle, input int which);
   import "DPI-C" function int ptm_ref_wire_flit(input chandle handle, input flit_t flit,
                                                input longint start_cycle, output int index);
   import "DPI-C" function int ptm_ref_arrived(input chandle handle, input flit_t flit);

@@ -105,6 +105,9 @@ module ptm_tb_top
         .clk              (clk),
         .rst_n            (rst_n[side]),
         .state            (fdi_pl_state_sts[side]),
+        .lp_dllp_valid    (u_adapter.fdi_lp_dllp_valid),
+        .lp_dllp          (u_adapter.fdi_lp_dllp),
+        .lp_dllp_ofc      (u_adapter.fdi_lp_dllp_ofc),
         .rdi_lp_valid     (rdi_lp_valid[side]),
         .rdi_lp_data      (rdi_lp_data[side]),
         .rdi_pl_trdy      (rdi_pl_trdy[side]),
@@ -452,9 +455,15 @@ module ptm_tb_top
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
       automatic chandle rx = model[1-side];
-      if (!rst_n[side]) nak_retry_value[side] = NAK_RETRY_RESET;
-      else if (psel[side] && !penable[side]) apb_setup_cycle[side] = cycle;
+      if (!rst_n[side]) begin
+        nak_retry_value[side] = NAK_RETRY_RESET;
+        if (model[side] != null) ptm_ref_rows_reset(model[side], cycle);
+      end else if (psel[side] && !penable[side]) apb_setup_cycle[side] = cycle;
       else if (psel[side] && penable[side] && pready[side] && pwrite[side] && rx != null) begin
+        if (paddr[side] >= REG_DCLS_BASE && paddr[side] < REG_DCLS_BASE + 4 * CLS_ROWS &&
+            paddr[side][1:0] == 0)
+          ptm_ref_row_write(model[side], (paddr[side] - REG_DCLS_BASE) / 4, pwdata[side],
+                            int'(pstrb[side]), cycle);
         if (paddr[side] >= PTM_CNT(0) && paddr[side] < PTM_CNT(CNT_NUM) && paddr[side][1:0] == 0)
           ptm_ref_rx_clear(rx, (paddr[side] - PTM_CNT(0)) / 4, cycle);
         if (paddr[side] == REG_NAK_RETRY) begin
