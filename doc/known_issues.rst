@@ -8,7 +8,8 @@ is reported by ``make test`` but does not fail it.
 Failing tests
 -------------
 
-No test in the top-level or unit lists fails at its listed seed.
+No test in the top-level or unit lists fails at its listed seed, and
+``dv/known_failing.list`` is empty.
 
 Sign-off steps not run
 ----------------------
@@ -68,27 +69,16 @@ Weaknesses
 * Hand-planted faults in the retry unit showed two meetings that no test
   tells apart: a replay timeout in the same cycle as a retiring ack, and a
   Nak that both retires flits and asks for a replay with ``NAK_RUN`` at 1.
-* The top-level testbench and the retry unit's testbench check the timers
-  to within 8 cycles of their programmed values, so an error of a cycle or
-  two in those timer compares is not caught there. The DLLP store's own
-  testbench has no such margin. It checks ``fdi_pl_nio_req`` in every cycle
-  and the pick port in every cycle outside Reset against an edge-exact model
-  of the slots and the order queue, in every ``dllp_tx`` line of the unit
-  list (``make test TEST=refresh_exact``, ``TEST=refresh_zero`` and
-  ``TEST=eligible_exact`` hold the directed cases).
-* The top-level ``timers`` test still checks the ack delay, Nak retry and
-  replay timeout periods at the ports to within 8 cycles of their programmed
-  values. The retry unit testbench checks the ack delay, the replay timer,
-  replay starts and the Nak-run request to the cycle at the unit's
-  interfaces, but the offsets between those interfaces and the ports are
-  not checked by any test.
+* The top-level ``timers`` and ``timers_zero`` tests check each timer to
+  the edge at the ports, but only in directed cases on an idle link: one
+  lost flit or one lost ack at a time, and ``fdi_pl_nio_req`` only for
+  DLLPs that wait behind a stalled output register. In the other top-level
+  tests ``fdi_pl_nio_req`` and ``rdi_lp_state_req`` are not predicted.
 * No test sends an RDI beat in the cycle the receive beat count restarts at
   link-up. The specification allows it when the physical layer reports
   Active to one end a cycle or more before the other, which the channel
   model never does, so coverage reports that branch of ``ptm_rdi_rx``
   unreached.
-* The testbench checks the timers to within 8 cycles of their programmed
-  values, so an error of a cycle or two in a timer compare is not caught.
 * The channel model reports link states to the two ends up to three cycles
   apart, drawn from the seed (seeds 1, 2 and 3 give A two cycles late, B one
   cycle late and B two cycles late), or as ``+LINK_SKEW`` forces it. A skew
@@ -98,15 +88,8 @@ Weaknesses
   with a skew of half the round trip plus 24 cycles. No test puts a beat in
   the first Active cycle after a Retrain, where a half-received flit is
   dropped in the same cycle.
-* ``nop_only_retrain`` needs a NOP flit from A to be due when the channel
-  starts corrupting A's flits, and with A's DLLPs stopped that happens only
-  by timing. It passes with B hearing link states one to three cycles after
-  A and fails with no skew or with A late, because A then sends nothing to
-  corrupt. Its list line therefore forces ``+LINK_SKEW=1``.
 * The scoreboard checks some outcomes at the ports rather than predicting
-  them exactly. DLLP freshness is checked from the cycle a flit's beat 0
-  first shows on RDI, with a margin of three cycles for the accept point.
-  ACK_SEQ must never step back and must stay within 64 behind and 4 ahead of
+  them exactly. ACK_SEQ must never step back and must stay within 64 behind and 4 ahead of
   the flits delivered.
 * The reference model judges every flit at each adapter's RDI input, and at
   the end of every top-level test the ten receive-decision counters, from
@@ -118,15 +101,16 @@ Weaknesses
   within 7 cycles of that point (the RDI-to-FDI latency limit of 6 cycles
   plus one), and the counters are then checked against a range. The design
   drops such flits uncounted, as ``link_toggle`` at seed 1 shows.
-* Nak retries are not predicted, because the timing of the Nak retry timer
-  is not yet specified. We check only that the Nak flits leaving RDI
+* Nak retries are not predicted outside ``timers`` and ``timers_zero``. We check only that the Nak flits leaving RDI
   transmit are no more than ``CNT_RX_NAK_SCHED`` plus ``CNT_RX_NAK_RETRY``,
   and fewer only by requests the model counts as possibly withdrawn or cut
   off. Those are a request still open when its Nak episode closed, which the
   specification lets the adapter send or withdraw, a Nak flit showing on RDI
   when the link state entered Reset, and one retry for every ``NAK_RETRY``
-  minus 8 cycles since the episode's last Nak started. The last allowance
-  goes once the retry timing is specified. A test that clears only one of
+  minus 8 cycles since the episode's last Nak started. The specification
+  now gives the retry timing on an unloaded transmit path, a withdrawn
+  request and the discard of a Nak flit at Reset, but this check and its
+  allowances have not been tightened to it yet. A test that clears only one of
   the two counters would break this check, and none does.
 * In ``crc_log`` the corrupted flit's SEQ byte happened to arrive intact on
   every seed run, so the log of a CRC-bad flit whose SEQ itself is corrupted
@@ -160,15 +144,17 @@ Weaknesses
   platform's macro views do not say whether the read data holds through idle
   cycles. Our simulation model of the macro holds it, and no write reaches
   the bank in between.
-* The retry unit does not yet follow the specification in three points.
-  With ``NAK_RUN`` = 0 its Nak run requests a Retrain at every step (seen in
-  a probe run of the ``timers`` sequence with ``NAK_RUN`` = 0). For class 7
+* The retry unit does not yet follow the specification in two points, as
+  found in the retry unit tests. For class 7
   it logs the received ACK_SEQ and ``acked`` instead of ``acked`` + 1 and
   ``next`` - 1 when a flit with ack fields arrives in the timeout cycle. For
   class 8 from the Nak run it logs the Nak's ACK_SEQ and the ``acked`` before
   the retirement instead of ``acked`` + 1 after it and ``next`` - 1. The
   fields of classes 0 to 6, the receive-side zero values and the receive
-  Retrain log follow the specification.
+  Retrain log follow the specification. At the top level ``timers_zero``
+  sees no Retrain request with ``NAK_RUN`` = 0 over 222 replays and 156
+  Naks, and ``timers`` sees the class 8 fields of a Nak run whose last Nak
+  retires nothing. Neither of the two points above is reached there.
 * The Nak retry timer starts at the start of the flit that carries the Nak,
   not at its commit point, because RDI receive cannot see the RDI output
   register. The port rule for ``NAK_RETRY`` therefore holds only while the
@@ -189,18 +175,21 @@ Weaknesses
   ``rdi_pl_trdy`` is held low. The top-level ``backpressure`` test sees no
   replay at seed 1. A replay that waits for a credit is reached in the random
   retry unit tests, which drop credit at random.
-* The specification leaves open what ``NAK_RETRY`` and ``REFRESH``
-  programmed to 0 do, and which sequence numbers ``ERR_LOG`` holds for the
-  replay-timeout and retrain classes.
-* ``ACK_DELAY``, ``REPLAY_TIMEOUT`` and ``NAK_RUN`` at 0 and 1 are exercised
-  only in the retry unit tests (``ack_delay_exact``, ``replay_timeout_exact``,
-  ``nak_run_exact``). No top-level test programs them to 0 or 1.
-* The section on timers and thresholds of the interface specification still
-  says that software must not program 0 into a timer or threshold register
-  and that a port-level check of a period allows 8 cycles. The sections on
-  flit arbitration, the replay timer and retrain requests now give
-  ``ACK_DELAY``, ``REPLAY_TIMEOUT`` and ``NAK_RUN`` at 0 a meaning and state
-  the timing to the edge. The retry unit tests follow the newer sections.
+* ``ERR_LOG`` is not modelled in the reference model. Tests that read it
+  compare it with values worked out from the flits on the ports:
+  ``timers`` for classes 7 and 8 from both sources, ``timers_zero`` for
+  class 8 from both sources, ``nop_only_retrain``, ``crc_log`` and the
+  ``crc_*_byte`` tests for class 0, ``seq_gap`` and the ``bad_*`` tests for
+  their own class, the last ones only by the distance between the two
+  sequence fields. ``irq_classes``, ``lost_ack`` and ``nak_run_retrain`` do
+  not read it, and no test checks the lowest-class rule of a cycle with two
+  classes.
+* The specification says both that a Nak request still waiting when its
+  episode closes is withdrawn (section "Nak scheduling and Nak retry") and,
+  in the table of requests that meet, that a Nak may be sent or withdrawn
+  when its episode closes before it is sent. The first reading makes the
+  count of Nak flits exact, the second leaves one open per episode. The
+  scoreboard still allows either.
 * The specification does not say in which cycle the replay on the return to
   Active starts at the retry unit's interfaces. The unit testbench takes the
   first cycle in which the link state is Active, which the design matches.
