@@ -285,6 +285,10 @@ clears, and no further request comes until the link state leaves Active. The
 step's replay starts as usual. With ``NAK_RUN`` = 0 the count is held at zero
 and no request is made.
 
+*Return to Active.* The replay of the unacked flits starts in the first cycle
+in which the link state is Active again, and its first flit issues in the
+next cycle when it can.
+
 CRC
 ~~~
 
