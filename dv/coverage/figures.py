@@ -102,7 +102,7 @@ def read_runs(folder):
         if not name.endswith(".dat"):
             continue
         variant, _, test = name[:-len(".dat")].partition(".")
-        bench = re.sub(r"_w\d+$", "", variant)
+        bench = re.sub(r"(_w\d+)?(_macro)?$", "", variant)
         key = test if bench == "top" else f"{bench} {test}"
         hits = runs.setdefault(key, collections.Counter())
         for number, line in enumerate(open(os.path.join(folder, name)), 1):

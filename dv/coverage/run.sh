@@ -35,14 +35,18 @@ list_tests() {
   grep -v -e '^\s*#' -e '^\s*$' dv/unit/tests.list
 }
 
-# a bench is built once per DLLP width that its tests ask for
+# a bench is built once per DLLP width and RAM build that its tests ask for, as
+# bench[_wN][_macro]
 variant_of() {
-  local bench=$1 width=""
+  local bench=$1 width="" macro=""
   shift 2
   for word in "$@"; do
-    case "$word" in +DLLP_W=*) width=${word#+DLLP_W=} ;; esac
+    case "$word" in
+      +DLLP_W=*) width=${word#+DLLP_W=} ;;
+      +SRAM_MACRO) macro=_macro ;;
+    esac
   done
-  echo "$bench${width:+_w$width}"
+  echo "$bench${width:+_w$width}$macro"
 }
 
 tests=$(list_tests)
@@ -54,8 +58,16 @@ done <<<"$tests" | sort -u)
 # Verilator inlines every task of the top testbench into one coroutine of about 160,000 lines
 # of C++, which gcc does not finish optimizing in reasonable time, so we compile unoptimized.
 build_variant() {
-  local variant=$1 bench=${1%_w[0-9]*} files top params=()
-  [ "$variant" != "$bench" ] && params+=("-GDLLP_W=${variant##*_w}")
+  local variant=$1 design=rtl/ptm_adapter.f bench files top params=()
+  bench=${variant%_macro}
+  # +SRAM_MACRO lines run on the macro build, as in the test run
+  [ "$bench" != "$variant" ] && design=rtl/ptm_adapter_macro.f
+  case "$bench" in
+    *_w[0-9]*)
+      params+=("-GDLLP_W=${bench##*_w}")
+      bench=${bench%_w[0-9]*}
+      ;;
+  esac
   if [ "$bench" = top ]; then
     files=dv/tb.f
     top=ptm_tb_top
@@ -65,7 +77,7 @@ build_variant() {
   fi
   verilator --binary --timing --assert --coverage-line --coverage-user \
     -Wno-fatal -Wno-lint -Wno-style --top-module "$top" "${params[@]}" \
-    -f rtl/ptm_adapter.f -f rtl/ptm_checkers.f -f "$files" "${model_objects[@]}" \
+    -f "$design" -f rtl/ptm_checkers.f -f "$files" "${model_objects[@]}" \
     -LDFLAGS -lz -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --build-jobs "$jobs" \
     -Mdir "$build/$variant" -o sim >"$build/$variant.build.log" 2>&1
 }
