@@ -45,6 +45,9 @@ module ptm_tb_cover
 
   typedef enum int {
     EV_CRC_BAD,
+    EV_CRC_BAD_SEQ_BYTE,
+    EV_CRC_BAD_ACK_BYTE,
+    EV_RESTART_BEAT,
     EV_ACCEPT_STANDARD_MARKER,
     EV_ACCEPT_LO_MARKER,
     EV_DUPLICATE,
@@ -63,6 +66,7 @@ module ptm_tb_cover
     EV_NAK_RETIRED,
     EV_NAK_NOOP_IDLE,
     EV_NAK_MID_REPLAY,
+    EV_REPLAY_AFTER_FULL_STALL,
     EV_REPLAY_TIMEOUT,
     EV_MARKER_BEFORE_REPLAY,
     EV_SEQ_WRAP,
@@ -116,6 +120,7 @@ module ptm_tb_cover
     LINK_EV_LINK_ERROR,
     LINK_EV_RETRAIN,
     LINK_EV_RETRAIN_RECOVERED,
+    LINK_EV_SKEWED_LINK_UP,
     LINK_EV_COUNT
   } link_event_e;
 
@@ -128,6 +133,7 @@ module ptm_tb_cover
 
   // tracker state, per side
   logic [1:0] state_previous[2];
+  logic [1:0] report_previous[2];
   logic rst_previous[2];
   logic [1:0] request_previous[2];
   logic nio_previous[2];
@@ -139,6 +145,8 @@ module ptm_tb_cover
   beat_t rx_beat0[2];
   logic [7:0] rx_expected[2];
   bit nak_pending[2];
+  // CRC syndrome of each nonzero error confined to the SEQ byte or the ACK_SEQ byte
+  int unsigned byte_syndrome[2][256];
   int rx_last_hold[2];
   longint rx_last_hold_cycle[2];
 
@@ -150,6 +158,7 @@ module ptm_tb_cover
   logic [7:0] tx_acked[2];
   int tx_new_count[2];
   bit replaying[2];
+  bit replay_held_by_stall[2];
   logic [7:0] replay_last[2];
   bit marker_sent[2][256];
   bit stalled_previous[2];
@@ -213,6 +222,7 @@ module ptm_tb_cover
     down_cause = DOWN_NONE;
     for (int side = 0; side < 2; side++) begin
       state_previous[side] = LINK_RESET;
+      report_previous[side] = LINK_RESET;
       rst_previous[side] = 1'b0;
       request_previous[side] = LINK_RESET;
       since_transfer[side] = 1 << 30;
@@ -222,6 +232,29 @@ module ptm_tb_cover
       rx_last_hold[side] = -1;
     end
   end
+
+  // The CRC is affine, so a flit whose error lies in one byte has a syndrome from that byte's
+  // table whatever the rest of the flit holds.
+  initial begin
+    flit_t error;
+    int unsigned base;
+    error = '0;
+    base  = ptm_ref_crc(error, CRC_COVER_BYTES);
+    for (int field = 0; field < 2; field++) begin
+      for (int value = 1; value < 256; value++) begin
+        error = '0;
+        error[8*(field == 0 ? SEQ_BYTE : ACK_BYTE)+:8] = 8'(value);
+        byte_syndrome[field][value] = ptm_ref_crc(error, CRC_COVER_BYTES) ^ base;
+      end
+    end
+  end
+
+  function automatic bit error_in_byte(flit_t flit, int field);
+    int unsigned syndrome = ptm_ref_crc(flit, CRC_COVER_BYTES) ^ flit[8*CRC_BYTE+:32];
+    for (int value = 1; value < 256; value++)
+      if (byte_syndrome[field][value] == syndrome) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // session start: every tracker back to the state after a link Reset
   function automatic void flush(int side);
@@ -234,6 +267,7 @@ module ptm_tb_cover
     tx_acked[side] = 8'hFF;
     tx_new_count[side] = 0;
     replaying[side] = 1'b0;
+    replay_held_by_stall[side] = 1'b0;
     for (int seq = 0; seq < 256; seq++) marker_sent[side][seq] = 1'b0;
     fdi_second[side] = 1'b0;
     lp_beat[side] = 0;
@@ -251,6 +285,9 @@ module ptm_tb_cover
     end else if (distance < unacked) begin
       tx_acked[side] = ack;
       if (replaying[side]) raised[side][EV_NAK_MID_REPLAY] = 1'b1;
+      // ingress and output buffer both full, and rdi_pl_trdy holding the output register
+      if (rdi_lp_valid[side] && !rdi_pl_trdy[side] && fdi_lp_valid[side] && !fdi_pl_trdy[side])
+        replay_held_by_stall[side] = 1'b1;
     end else if (distance == unacked) begin
       tx_acked[side] = ack;
       if (unacked == 0) raised[side][EV_NAK_NOOP_IDLE] = 1'b1;
@@ -297,6 +334,8 @@ module ptm_tb_cover
     bit active = state == LINK_ACTIVE;
     if (ptm_ref_crc_ok(flit) == 0) begin
       raised[side][EV_CRC_BAD] = 1'b1;
+      if (error_in_byte(flit, 0)) raised[side][EV_CRC_BAD_SEQ_BYTE] = 1'b1;
+      if (error_in_byte(flit, 1)) raised[side][EV_CRC_BAD_ACK_BYTE] = 1'b1;
       if (active) nak_pending[side] = 1'b1;
       return;
     end
@@ -354,6 +393,8 @@ module ptm_tb_cover
     end
     if (!replaying[side] || seq != replay_last[side] + 8'd1) begin
       if (marker_sent[side][seq-8'd1]) raised[side][EV_MARKER_BEFORE_REPLAY] = 1'b1;
+      if (replay_held_by_stall[side]) raised[side][EV_REPLAY_AFTER_FULL_STALL] = 1'b1;
+      replay_held_by_stall[side] = 1'b0;
     end else if (seq == 0) begin
       raised[side][EV_SEQ_WRAP_IN_REPLAY] = 1'b1;
     end
@@ -450,6 +491,7 @@ module ptm_tb_cover
     logic [LINK_EV_COUNT-1:0] link_now;
     logic [DOWN_RETRAIN:DOWN_RESET_A] apb_now;
     logic [DOWN_RETRAIN:DOWN_RESET_A] fdi_now;
+    logic [1:0] state_before[2];
     bit in_flight;
     raised = '{'0, '0};
     link_now = '0;
@@ -483,12 +525,22 @@ module ptm_tb_cover
       end
     end
 
+    // link-up reported to the two ends in different cycles
+    for (int side = 0; side < 2; side++)
+      if (rdi_pl_state_sts[side] == LINK_ACTIVE && report_previous[side] == LINK_RESET &&
+          rdi_pl_state_sts[1-side] == LINK_ACTIVE && report_previous[1-side] == LINK_ACTIVE)
+        link_now[LINK_EV_SKEWED_LINK_UP] = 1'b1;
+    report_previous = rdi_pl_state_sts;
+    state_before = state_previous;
+
     for (int side = 0; side < 2; side++) begin
       automatic logic [1:0] state = fdi_pl_state_sts[side];
       automatic bit stalled = rdi_lp_valid[side] && !rdi_pl_trdy[side];
       automatic bit access = psel[side] && penable[side] && pready[side];
       automatic bit first_active = rst_n[side] && state == LINK_ACTIVE &&
           state_previous[side] != LINK_ACTIVE;
+      automatic bit late_link_up = first_active && state_before[side] == LINK_RESET &&
+          state_before[1-side] == LINK_ACTIVE;
 
       since_rst[side] = rst_n[side] ? since_rst[side] + 1 : 0;
       since_transfer[side] = rdi_lp_valid[side] && rdi_pl_trdy[side] ? 0 : since_transfer[side] + 1;
@@ -506,6 +558,9 @@ module ptm_tb_cover
       if (rst_n[side] && !rst_previous[side] && access) raised[side][EV_APB_AFTER_RST_N] = 1'b1;
       if (rst_n[side] && !rst_previous[side] && rdi_pl_state_sts[side] == LINK_ACTIVE)
         raised[side][EV_SHORT_RESET] = 1'b1;
+
+      // a beat in the late end's first Active cycle, where the beat count restarts
+      if (late_link_up && rdi_pl_valid[side]) raised[side][EV_RESTART_BEAT] = 1'b1;
 
       // first cycle of Active after the link was down
       if (first_active && down_cause != DOWN_NONE && !first_active_done[side]) begin
@@ -657,6 +712,12 @@ module ptm_tb_cover
   // receive: sequence window and DLP
   rx_crc_bad :
   cover property (@(posedge clk) seen[0][EV_CRC_BAD] || seen[1][EV_CRC_BAD]);
+  rx_crc_bad_seq_byte :
+  cover property (@(posedge clk) seen[0][EV_CRC_BAD_SEQ_BYTE] || seen[1][EV_CRC_BAD_SEQ_BYTE]);
+  rx_crc_bad_ack_byte :
+  cover property (@(posedge clk) seen[0][EV_CRC_BAD_ACK_BYTE] || seen[1][EV_CRC_BAD_ACK_BYTE]);
+  rx_beat_at_late_link_up :
+  cover property (@(posedge clk) seen[0][EV_RESTART_BEAT] || seen[1][EV_RESTART_BEAT]);
   rx_duplicate :
   cover property (@(posedge clk) seen[0][EV_DUPLICATE] || seen[1][EV_DUPLICATE]);
   rx_gbn_fill :
@@ -692,6 +753,9 @@ module ptm_tb_cover
   cover property (@(posedge clk) seen[0][EV_NAK_NOOP_IDLE] || seen[1][EV_NAK_NOOP_IDLE]);
   nak_mid_replay :
   cover property (@(posedge clk) seen[0][EV_NAK_MID_REPLAY] || seen[1][EV_NAK_MID_REPLAY]);
+  replay_after_full_stall :
+  cover property (@(posedge clk)
+      seen[0][EV_REPLAY_AFTER_FULL_STALL] || seen[1][EV_REPLAY_AFTER_FULL_STALL]);
   replay_timeout :
   cover property (@(posedge clk) seen[0][EV_REPLAY_TIMEOUT] || seen[1][EV_REPLAY_TIMEOUT]);
   marker_before_replay :
@@ -783,6 +847,8 @@ module ptm_tb_cover
   cover property (@(posedge clk) link_seen[LINK_EV_RETRAIN]);
   retrain_recovered :
   cover property (@(posedge clk) link_seen[LINK_EV_RETRAIN_RECOVERED]);
+  link_up_skewed :
+  cover property (@(posedge clk) link_seen[LINK_EV_SKEWED_LINK_UP]);
   short_reset :
   cover property (@(posedge clk) seen[0][EV_SHORT_RESET] || seen[1][EV_SHORT_RESET]);
 
