@@ -285,7 +285,7 @@ module ptm_tb_cover
     end else if (distance < unacked) begin
       tx_acked[side] = ack;
       if (replaying[side]) raised[side][EV_NAK_MID_REPLAY] = 1'b1;
-      // ingress and output buffer both full, and rdi_pl_trdy holding the output register
+      // transmit path full: FDI held off and the RDI output register stalled
       if (rdi_lp_valid[side] && !rdi_pl_trdy[side] && fdi_lp_valid[side] && !fdi_pl_trdy[side])
         replay_held_by_stall[side] = 1'b1;
     end else if (distance == unacked) begin

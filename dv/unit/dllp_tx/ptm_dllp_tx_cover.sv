@@ -4,17 +4,17 @@ module ptm_dllp_tx_cover
 #(
     parameter int DLLP_W = 16
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input int                 same_cycle_meets,
-    input ptm_link_e          link_state,
-    input logic               dllp_valid,
-    input logic [ DLLP_W-1:0] dllp_data,
-    input logic [TIMER_W-1:0] refresh,
-    input logic               pick,
-    input logic               avail,
-    input logic [       31:0] head,
-    input logic               nio_req
+    input logic                    clk,
+    input logic                    rst_n,
+    input int                      same_cycle_meets,
+    input ptm_link_e               link_state,
+    input logic                    dllp_valid,
+    input logic      [ DLLP_W-1:0] dllp_data,
+    input logic      [TIMER_W-1:0] refresh,
+    input logic                    pick,
+    input logic                    avail,
+    input logic      [       31:0] head,
+    input logic                    nio_req
 );
 
   localparam int BEATS = DLLP_BITS / DLLP_W;

@@ -2,31 +2,31 @@
 module ptm_retry_cover
   import ptm_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               nak_valid,
-    input bit                 replaying,
-    input ptm_link_e          link_state,
-    input ptm_link_e          last_state,
-    input logic               issue,
-    input logic               credit,
-    input bit                 path_free,
-    input logic               flit_ready,
-    input logic               ack_owed,
-    input logic               nak_req,
-    input logic               avail,
-    input bit                 nop_owed,
-    input int                 owed_for,
-    input logic [TIMER_W-1:0] ack_delay,
-    input logic [TIMER_W-1:0] replay_timeout,
-    input logic [        7:0] nak_run,
-    input int                 timer,
-    input int                 next_seq,
-    input int                 acked,
-    input bit                 retired,
-    input bit                 replay_started,
-    input bit                 timed_out,
-    input bit                 retrain
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    nak_valid,
+    input bit                      replaying,
+    input ptm_link_e               link_state,
+    input ptm_link_e               last_state,
+    input logic                    issue,
+    input logic                    credit,
+    input bit                      path_free,
+    input logic                    flit_ready,
+    input logic                    ack_owed,
+    input logic                    nak_req,
+    input logic                    avail,
+    input bit                      nop_owed,
+    input int                      owed_for,
+    input logic      [TIMER_W-1:0] ack_delay,
+    input logic      [TIMER_W-1:0] replay_timeout,
+    input logic      [        7:0] nak_run,
+    input int                      timer,
+    input int                      next_seq,
+    input int                      acked,
+    input bit                      retired,
+    input bit                      replay_started,
+    input bit                      timed_out,
+    input bit                      retrain
 );
 
   localparam int SEQ_MOD = 1 << SEQ_W;
@@ -107,8 +107,7 @@ module ptm_retry_cover
   retrain_at_nak_run_1 :
   cover property (@(negedge clk) disable iff (!rst_n) retrain && nak_run_before == 1);
   nak_run_off :
-  cover property (@(negedge clk) disable iff (!rst_n)
-      nak_run == 0 && run_steps >= 2 && !retrain);
+  cover property (@(negedge clk) disable iff (!rst_n) nak_run == 0 && run_steps >= 2 && !retrain);
 
   // meetings
   expiry_meets_retiring_ack :
