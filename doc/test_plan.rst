@@ -44,12 +44,20 @@ in mid-traffic" is ``rst_n`` of B falling while ``rst_n`` of A is high and a
 beat has transferred on RDI in both directions in the last 32 cycles.
 
 The unit benches bind their own cover modules, ``ptm_retry_cover`` and
-``ptm_dllp_tx_cover``, which watch the bench's stimulus and model state.
+``ptm_dllp_tx_cover``. The retry unit's module watches the bench's stimulus
+and model state. Because the model steps at the rising edge, it looks at the
+falling edge, where the model state and the inputs are those the next step
+takes. The DLLP store's module watches the stimulus, the pick port and
+``nio_req``, and the bench checks the last two against its model in every
+cycle.
 
 ``make coverage`` runs every test of both lists at one seed (``SEED``,
-default 1) and enforces this table. It fails, naming the row, when a row
-cannot be parsed, when its cover point is not in the build or was never hit,
-or when a test the row names is in no list or does not hit the cover point.
+default 1) and enforces this table. A list line with ``+SRAM_MACRO`` is built
+on the macro build, as in ``make test``, with the macro's simulation model
+and its scrambled read data between reads. The run fails, naming the row,
+when a row cannot be parsed, when its cover point is not in the build or was
+never hit, or when a test the row names is in no list or does not hit the
+cover point.
 A unit test is named with its bench (``retry nak_mid_replay``). Besides the
 table, the coverage run keeps its own rules: every cover property of the
 benches and checkers is hit, and line and branch coverage of ``rtl/core`` and
@@ -58,8 +66,11 @@ benches and checkers is hit, and line and branch coverage of ``rtl/core`` and
 Row names follow the sources: B for the "Bad input" table of the
 specification, C for the corner cases of the requirements, R and P for the
 findings of the design review, L for resets in mid-traffic, F for the first
-cycle after a reset, M for the flit modes at both ``DLLP_W`` widths and I for
-the invariants.
+cycle after a reset, M for the flit modes at both ``DLLP_W`` widths, I for
+the invariants and N for the cases added after the first plan. These are the
+timers at the edge and at their zero settings, the meetings of the replay
+timer and the Nak run, retry read data used only after its read, the skew of
+the link-up between the two ends, and CRC errors in SEQ and ACK_SEQ.
 
 
 .. list-table::
@@ -176,7 +187,7 @@ the invariants.
    * - C1
      - A Nak asking for a replay arrives while a replay is in progress
      - ``ptm_tb_top.u_cover.nak_mid_replay``
-     - ``nak_mid_replay``, ``window``, ``nak_run_retrain``
+     - ``nak_mid_replay``, ``window``, ``irq_classes``
    * - C2
      - The same, at the retry unit's ports
      - ``ptm_retry_tb.u_cover.nak_during_replay``
@@ -188,7 +199,7 @@ the invariants.
    * - C4
      - A replay starts at the flit after a Flit_Marker flit
      - ``ptm_tb_top.u_cover.marker_before_replay``
-     - ``marker_replay``, ``lo_mode``, ``replay_storm``
+     - ``marker_replay``, ``lo_mode``, ``window``
    * - C5
      - A DLLP whose beats on ``fdi_lp_dllp`` are apart, under ``rdi_pl_trdy``
        backpressure (``DLLP_W`` 16 only)
@@ -240,7 +251,7 @@ the invariants.
    * - R8
      - Retrain while a flit is half sent, which is sent again from beat 0
      - ``ptm_tb_top.u_cover.half_sent_rewound``
-     - ``retrain_fifo``, ``beat_stall_events``, ``nak_run_retrain``
+     - ``retrain_fifo``, ``stress``, ``stress_w32``
    * - R9
      - One adapter reset alone in mid-traffic
      - ``ptm_tb_top.u_cover.reset_a_mid_traffic``
@@ -256,11 +267,11 @@ the invariants.
    * - R12
      - Link Reset with half a DLLP taken on ``fdi_lp_dllp``
      - ``ptm_tb_top.u_cover.lp_dllp_cut_by_reset``
-     - ``reset_mid_dllp``, ``reset_delivery``, ``link_error``
+     - ``reset_mid_dllp``, ``reset_delivery``, ``link_toggle``
    * - R12b
      - Link Reset with half a DLLP sent on ``fdi_pl_dllp``
      - ``ptm_tb_top.u_cover.pl_dllp_cut_by_reset``
-     - ``reset_mid_dllp``, ``reset_delivery``, ``reset_a``
+     - ``reset_mid_dllp``, ``reset_delivery``, ``link_toggle``
    * - P1
      - A NOP flit leaves while the protocol layer holds beat 1 of a flit
      - ``ptm_tb_top.u_cover.nop_during_beat_stall``
@@ -378,6 +389,164 @@ the invariants.
      - No NOP on ``fdi_pl_dllp``: a CRC-good flit arrives with a NOP DLLP
      - ``ptm_tb_top.u_cover.rx_nop_dllp``
      - ``smoke``, ``latency``, ``dcls_live``
+   * - N1
+     - ``ACK_DELAY`` = 0: a NOP flit for an owed ack starts in the cycle the
+       ack becomes owed, with nothing else due
+     - ``ptm_retry_tb.u_cover.ack_nop_at_delay_0``
+     - ``retry ack_delay_exact``
+   * - N2
+     - ``ACK_DELAY`` = 1: the same NOP flit starts one cycle later
+     - ``ptm_retry_tb.u_cover.ack_nop_at_delay_1``
+     - ``retry ack_delay_exact``
+   * - N3
+     - ``REPLAY_TIMEOUT`` = 1: a timeout replay
+     - ``ptm_retry_tb.u_cover.replay_timeout_at_1``
+     - ``retry replay_timeout_exact``
+   * - N4
+     - ``REPLAY_TIMEOUT`` = 0: flits stay unacked in Active, with no retirement
+       and no replay, for longer than the timer's reset value
+     - ``ptm_retry_tb.u_cover.replay_timer_off``
+     - ``retry replay_timeout_exact``
+   * - N5
+     - ``NAK_RUN`` = 1: a Retrain request at the first Nak that replays or the
+       first timeout
+     - ``ptm_retry_tb.u_cover.retrain_at_nak_run_1``
+     - ``retry nak_run_exact``, ``retry meetings``
+   * - N6
+     - ``NAK_RUN`` = 0: two replays from Naks or timeouts with no retirement
+       between, and no Retrain request
+     - ``ptm_retry_tb.u_cover.nak_run_off``
+     - ``retry nak_run_exact``
+   * - N7
+     - A replay timer expiry in the cycle of a retiring ack, which wins
+     - ``ptm_retry_tb.u_cover.expiry_meets_retiring_ack``
+     - ``retry meetings``
+   * - N8
+     - A Nak that retires flits and asks for a replay at ``NAK_RUN`` = 1
+     - ``ptm_retry_tb.u_cover.retiring_nak_at_nak_run_1``
+     - ``retry meetings``
+   * - N9
+     - On the macro build, a replayed flit that waits at least one cycle for a
+       credit, so that bank 0 is read again while it waits
+     - ``ptm_retry_tb.u_cover.replay_after_credit_wait``
+     - ``retry random_a_macro``
+   * - N10
+     - A Nak asking for a replay arrives while the transmit path is full
+       (``fdi_pl_trdy`` low with a beat offered, ``rdi_pl_trdy`` low with a
+       beat waiting), and the replay leaves after the release
+     - ``ptm_tb_top.u_cover.replay_after_full_stall``
+     - ``replay_backpressure``, ``replay_backpressure_macro``
+   * - N11
+     - An RDI beat in the late end's first Active cycle after a skewed link-up
+     - ``ptm_tb_top.u_cover.rx_beat_at_late_link_up``
+     - ``linkup_restart_beat``
+   * - N12
+     - The two ends hear link-up (``rdi_pl_state_sts`` from Reset to Active) in
+       different cycles
+     - ``ptm_tb_top.u_cover.link_up_skewed``
+     - ``smoke``, ``replay_storm``, ``stress``
+   * - N13
+     - A CRC-bad flit whose error lies in byte 2 (SEQ) alone
+     - ``ptm_tb_top.u_cover.rx_crc_bad_seq_byte``
+     - ``crc_seq_byte``
+   * - N14
+     - A CRC-bad flit whose error lies in byte 3 (ACK_SEQ) alone
+     - ``ptm_tb_top.u_cover.rx_crc_bad_ack_byte``
+     - ``crc_ack_byte``
+   * - N15
+     - ``fdi_pl_nio_req`` rises at edge F + n + 1 for a DLLP whose last beat
+       came at edge F while no DLLP waited
+     - ``ptm_dllp_tx_tb.u_cover.nio_rise_exact``
+     - ``dllp_tx refresh_exact``, ``dllp_tx refresh_exact_w32``
+   * - N16
+     - ``REFRESH`` = 0: a DLLP waits at the head of the queue for longer than
+       the reset period with ``fdi_pl_nio_req`` low
+     - ``ptm_dllp_tx_tb.u_cover.refresh_off_long_wait``
+     - ``dllp_tx refresh_zero``, ``dllp_tx refresh_zero_w32``
+   * - N17
+     - A write of 0 to ``REFRESH`` takes a raised ``fdi_pl_nio_req`` low
+       without a pick
+     - ``ptm_dllp_tx_tb.u_cover.nio_fall_at_refresh_zero``
+     - ``dllp_tx refresh_zero``, ``dllp_tx refresh_zero_w32``
+   * - N18
+     - A pick at edge L + 2, the first after the accept edge, takes the DLLP
+       whose last beat came at edge L
+     - ``ptm_dllp_tx_tb.u_cover.pick_at_first_eligible_edge``
+     - ``dllp_tx eligible_exact``, ``dllp_tx eligible_exact_w32``
 
-Every row is hit today. The cases that the table cannot show, because no
-test makes them or the ports cannot reach them, are in the known issues list.
+Every row is hit by the tests it names in ``make coverage``. The cases that
+the table cannot show, because no test makes them or the ports cannot reach
+them, are in the known issues list.
+
+
+Planted faults in the retry timers
+----------------------------------
+
+The exact retry unit tests were checked against one-line faults in the
+timer, Nak-run and meeting logic of ``ptm_retry``. These are deliberate test
+bugs. Each was applied to a copy of the RTL with the mutant runner
+(``make mutants`` given a table of its own, ``MUTANT_TABLE``) at the time of
+writing, and each test in the last column was run against it at seed 1 and
+failed. They are not part of the drawn mutant table that ``make mutants``
+runs by default. The old and new texts show the changed part of the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 26 22
+
+   * - Fault
+     - Old text
+     - New text
+     - Killed by
+   * - The timeout no longer yields to a retirement in its cycle
+     - ``&& !retire && !replay_q``
+     - ``&& !replay_q``
+     - ``retry meetings``
+   * - The Retrain request ignores the rule for a retiring Nak
+     - ``(retire ? first_at_limit : run_at_limit)``
+     - ``run_at_limit``
+     - ``retry nak_run_exact``, ``retry meetings``, ``retry nak_run``
+   * - Ack delay one cycle late
+     - ``ack_timer_q >= ctrl.cfg.ack_delay``
+     - ``ack_timer_q > ctrl.cfg.ack_delay``
+     - ``retry ack_delay_exact``, ``retry nop_due``
+   * - Ack delay one cycle early
+     - ``ack_timer_q >= ctrl.cfg.ack_delay``
+     - ``ack_timer_q + 1'b1 >= ctrl.cfg.ack_delay``
+     - ``retry ack_delay_exact``, ``retry nop_due``
+   * - Replay timer one cycle late
+     - ``replay_timer_q >= ctrl.cfg.replay_timeout``
+     - ``replay_timer_q > ctrl.cfg.replay_timeout``
+     - ``retry replay_timeout_exact``, ``retry meetings``,
+       ``retry nak_run_exact``, ``retry timeout``, ``retry nak_run``
+   * - Replay timer one cycle early
+     - ``replay_timer_q >= ctrl.cfg.replay_timeout``
+     - ``replay_timer_q + 1'b1 >= ctrl.cfg.replay_timeout``
+     - ``retry replay_timeout_exact``, ``retry meetings``,
+       ``retry nak_run_exact``, ``retry timeout``, ``retry nak_run``
+   * - Nak run one step late
+     - ``nak_run_q + 8'd1 >= ctrl.cfg.nak_run``
+     - ``nak_run_q >= ctrl.cfg.nak_run``
+     - ``retry nak_run_exact``, ``retry meetings``, ``retry nak_run``
+   * - Nak run one step early
+     - ``nak_run_q + 8'd1 >= ctrl.cfg.nak_run``
+     - ``nak_run_q + 8'd2 >= ctrl.cfg.nak_run``
+     - ``retry nak_run_exact``, ``retry meetings``, ``retry nak_run``
+   * - A retiring Nak requests Retrain at ``NAK_RUN`` = 2 too
+     - ``ctrl.cfg.nak_run <= 8'd1``
+     - ``ctrl.cfg.nak_run <= 8'd2``
+     - ``retry nak_run_exact``, ``retry meetings``
+   * - ``REPLAY_TIMEOUT`` = 0 no longer turns the timer off
+     - ``timer_on = (ctrl.cfg.replay_timeout != '0)``
+     - ``timer_on = 1'b1``
+     - ``retry replay_timeout_exact``, ``retry nak_run_exact``,
+       ``retry ack_delay_exact``, ``retry meetings``
+   * - ``NAK_RUN`` = 0 no longer turns the Nak run off
+     - ``run_on = (ctrl.cfg.nak_run != '0)``
+     - ``run_on = 1'b1``
+     - ``retry nak_run_exact``
+
+The first fault was also run against ``retry timeout``,
+``retry replay_timeout_exact``, ``retry nak_run_exact``, ``retry nak_run``
+and ``retry random_a``, and all five passed. Only ``retry meetings`` places a
+retiring ack in the expiry cycle.
