@@ -193,3 +193,17 @@ Weaknesses
 * The specification does not say in which cycle the replay on the return to
   Active starts at the retry unit's interfaces. The unit testbench takes the
   first cycle in which the link state is Active, which the design matches.
+* Five rows of the test plan named tests that pass but no longer reach
+  their cover point at seed 1: ``nak_run_retrain`` for a Nak during a replay
+  (row C1) and for a half-sent flit rewound by Retrain (row R8),
+  ``beat_stall_events`` for the same rewind, ``replay_storm`` for a replay
+  that starts after a Flit_Marker flit (row C4), ``link_error`` for a DLLP on
+  ``fdi_lp_dllp`` cut by a link Reset (row R12) and ``reset_a`` for a DLLP on
+  ``fdi_pl_dllp`` cut the same way (row R12b). ``make coverage`` showed it,
+  and so did a run of the five tests on the design and testbench as they
+  were before the N rows were added. The rows now name tests that hit the
+  cover points at seed 1.
+* ``retry nak_mid_replay_macro`` never makes a replayed flit wait for a
+  credit at seed 1. The test keeps the output buffer draining every cycle and
+  never withholds credit, so on the macro build only ``retry random_a_macro``
+  holds a replay for a credit while bank 0 is read again (test plan row N9).
