@@ -943,7 +943,8 @@ For a received ack or Nak with sequence a, let u = (``next`` - 1 -
    * - Nak
      - 192 to 255 (a already retired)
      - Replay from ``acked`` + 1 and count toward the Nak run. If no flit is
-       unacked, a NOP flit becomes due instead. ``CNT_NAK_RETIRED``,
+       unacked, a NOP flit becomes due instead, and the Nak does not count
+       toward the Nak run. ``CNT_NAK_RETIRED``,
        ``ERR_NAK_RETIRED``.
    * - Nak
      - u + 1 to 191
@@ -1013,7 +1014,8 @@ there:
   neither ``CNT_REPLAY_TIMEOUT`` nor ``ERR_REPLAY_TIMEOUT`` is raised.
 * A replay still under way, one whose last flit is driven after edge Z - 1
   or later, makes the expiry start nothing. The timer restarts, and the next
-  expiry comes T + 1 edges later.
+  expiry comes T + 1 edges later. An expiry that starts nothing is not
+  counted in ``CNT_REPLAY_TIMEOUT`` and raises no ``ERR_REPLAY_TIMEOUT``.
 
 Retrain requests
 ~~~~~~~~~~~~~~~~
@@ -1735,7 +1737,8 @@ Requests that meet
      - One Retrain request. Both counters count, ``ERR_RETRAIN`` is set once
        and a log entry takes the Nak run's fields with rx_run clear.
    * - A Retrain request and the link leaving Active
-     - The request is dropped.
+     - The request to the physical layer is dropped. It is still counted in
+       ``CNT_RETRAIN_TX`` or ``CNT_RETRAIN_RX`` and raises ``ERR_RETRAIN``.
    * - Reset or LinkError from the physical layer, or link enable cleared,
        during Retrain, a replay or a half-sent flit
      - The link state enters Reset and everything is flushed.
