@@ -106,6 +106,47 @@ typedef struct {
   int64_t picked;
 } ptm_ref_store_t;
 
+/* First-error log of one adapter. An entry may fire at any edge from earliest to latest, and an
+   optional one may not fire at all. A field with a span of -1 may hold any value. */
+typedef struct {
+  int error_class;
+  int seq;
+  int seq_span;
+  int ref;
+  int ref_span;
+  int rx_run;
+  int64_t cause;
+  int64_t earliest;
+  int64_t latest;
+  int optional;
+  int pending;
+} ptm_ref_log_entry_t;
+
+typedef struct {
+  int64_t edge;
+  int expected;
+} ptm_ref_expected_t;
+
+typedef struct {
+  int64_t edge;
+  int seq;
+  int valid;
+} ptm_ref_nak_seen_t;
+
+typedef struct {
+  ptm_ref_log_entry_t *entries;
+  int64_t count;
+  int64_t capacity;
+  int64_t written;
+  int acked;
+  int acked_unknown;
+  ptm_ref_expected_t *history;
+  int64_t history_count;
+  int64_t history_capacity;
+  ptm_ref_nak_seen_t naks[8];
+  int nak_next;
+} ptm_ref_log_t;
+
 /* receive side of the adapter at the far end */
 typedef struct {
   int state;
@@ -141,12 +182,27 @@ struct ptm_ref {
   ptm_ref_rx_t rx;
   ptm_ref_store_t store;
 
+  /* The handle of the other direction. Adapter X sends through handle X and receives through the
+     other one, which also holds the log of X. */
+  struct ptm_ref *partner;
+  ptm_ref_log_t log;
+
+  int64_t commit_last;
+  int64_t commit_before;
+
   int64_t stats[PTM_REF_STAT_NUM];
   int64_t latency[PTM_REF_LAT_BINS];
   char message[600];
 };
 
 /* helpers */
+
+static void log_add(ptm_ref_t *adapter_rx, int error_class, int seq, int seq_span, int ref,
+                    int ref_span, int rx_run, int64_t cause, int64_t earliest, int64_t latest);
+static void log_link_reset(ptm_ref_t *ref, int64_t cycle);
+static void log_expected(ptm_ref_t *ref, int64_t edge, int expected);
+static void log_ack(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle);
+static void log_dlp(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle);
 
 static int fail(ptm_ref_t *ref, const char *format, ...) {
   va_list args;
@@ -463,8 +519,29 @@ static void store_push(ptm_ref_store_t *store, const ptm_ref_store_event_t *even
 /* the last beat of a DLLP was sampled at edge accept_edge - 1 */
 void ptm_ref_store_accept(void *handle, uint32_t value, int ofc, int ofc_changed,
                           int64_t accept_edge) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
   ptm_ref_store_event_t event = {accept_edge, 0, value, ofc, ofc_changed};
-  store_push(&((ptm_ref_t *)handle)->store, &event);
+  store_push(&ref->store, &event);
+
+  /* the drop classes that need no slot state, checked in the cycle before the accept edge */
+  int error_class = -1;
+  if (ofc_changed)
+    error_class = PTM_ERR_DLLP_TX_OFC_CHANGE;
+  else if (value == 0)
+    error_class = PTM_ERR_DLLP_TX_ZERO;
+  else if (ofc && value >> 31)
+    error_class = PTM_ERR_DLLP_TX_OFC_BIT31;
+  else {
+    int first = ofc ? PTM_REF_ROWS / 2 : 0;
+    error_class = PTM_ERR_DLLP_TX_UNCLASSIFIED;
+    for (int row = first; row < first + PTM_REF_ROWS / 2; row++) {
+      uint32_t word = row_at(&ref->store.rows[row], accept_edge);
+      uint32_t mask = word >> 8 & 0xFF;
+      if ((word & PTM_DCLS_VALID) && (value & mask) == (word & 0xFF & mask)) error_class = -1;
+    }
+  }
+  if (error_class >= 0 && ref->partner)
+    log_add(ref->partner, error_class, 0, 0, 0, 0, 0, accept_edge - 1, accept_edge, accept_edge);
 }
 
 /* the link state is Reset in the cycle that ends at this edge */
@@ -473,7 +550,8 @@ void ptm_ref_store_flush(void *handle, int64_t edge) {
   store_push(&((ptm_ref_t *)handle)->store, &event);
 }
 
-static void store_apply(ptm_ref_store_t *store, const ptm_ref_store_event_t *event) {
+static void store_apply(ptm_ref_t *ref, const ptm_ref_store_event_t *event) {
+  ptm_ref_store_t *store = &ref->store;
   if (event->flush) {
     memset(store->waiting, 0, sizeof store->waiting);
     store->length = 0;
@@ -494,6 +572,9 @@ static void store_apply(ptm_ref_store_t *store, const ptm_ref_store_event_t *eve
       store->replaced++;
     } else {
       store->dropped++;
+      if (ref->partner)
+        log_add(ref->partner, PTM_ERR_DLLP_TX_DROP, 0, 0, 0, 0, 0, event->edge - 1, event->edge,
+                event->edge);
       return;
     }
     store->value[slot] = event->value;
@@ -503,11 +584,12 @@ static void store_apply(ptm_ref_store_t *store, const ptm_ref_store_event_t *eve
 }
 
 /* Brings the store to the edge just before a commit point, or to the end of the run. */
-static void store_advance(ptm_ref_store_t *store, int64_t commit) {
+static void store_advance(ptm_ref_t *ref, int64_t commit) {
+  ptm_ref_store_t *store = &ref->store;
   while (store->first < store->count) {
     ptm_ref_store_event_t *event = &store->events[store->first];
     if (event->flush ? event->edge > commit : event->edge > commit - 1) break;
-    store_apply(store, event);
+    store_apply(ref, event);
     store->first++;
   }
 }
@@ -517,7 +599,7 @@ static int store_pick(ptm_ref_t *ref, const uint8_t *bytes, int64_t commit) {
   ptm_ref_store_t *store = &ref->store;
   uint32_t expected = 0;
   int expected_flag = 0;
-  store_advance(store, commit);
+  store_advance(ref, commit);
   if (store->length > 0) {
     int slot = store->queue[0];
     expected = store->value[slot];
@@ -539,7 +621,7 @@ static int store_pick(ptm_ref_t *ref, const uint8_t *bytes, int64_t commit) {
 
 int64_t ptm_ref_store_count(void *handle, int which) {
   ptm_ref_store_t *store = &((ptm_ref_t *)handle)->store;
-  store_advance(store, INT64_MAX);
+  store_advance((ptm_ref_t *)handle, INT64_MAX);
   switch (which) {
     case 0: return store->picked;
     case 1: return store->replaced;
@@ -604,6 +686,8 @@ int ptm_ref_wire_flit(void *handle, const ptm_ref_word_t *words, int64_t start_c
   uint8_t bytes[PTM_REF_FLIT_BYTES];
   unpack(words, bytes);
   *index = -1;
+  ref->commit_before = ref->commit_last;
+  ref->commit_last = start_cycle - 1;
 
   if (!link) return fail(ref, "flit on RDI before the first link-up");
   if (!crc_ok(bytes))
@@ -898,6 +982,10 @@ void ptm_ref_rx_reset(void *handle, int64_t cycle) {
   rx->nak_wire = 0;
   rx->nak_allowance = 0;
   rx->nak_last_event = cycle;
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ref->log.count = 0;
+  ref->log.written = cycle;
+  log_link_reset(ref, cycle);
 }
 
 /* Retries the Nak retry timer may have asked for since the episode's last Nak started. */
@@ -941,6 +1029,7 @@ void ptm_ref_rx_state(void *handle, int state, int64_t cycle) {
     rx->nak_allowance += rx->nak_shown;
     rx->nak_shown = 0;
     rx->expected = 0;
+    log_link_reset((ptm_ref_t *)handle, cycle);
   }
   rx->state = state;
 }
@@ -950,19 +1039,40 @@ int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle)
   uint8_t bytes[PTM_REF_FLIT_BYTES];
   unpack(words, bytes);
 
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  int64_t decision = cycle + 2;
+
   if (!crc_ok(bytes)) {
     rx_count(rx, PTM_REF_RX_CRC_BAD, cycle);
     rx_schedule(rx, cycle);
+    log_add(ref, PTM_ERR_RX_CRC, bytes[2], 0, rx->expected, 0, 0, cycle, decision, decision);
     return PTM_REF_RX_CRC_BAD;
   }
   rx_count(rx, PTM_REF_RX_GOOD, cycle);
 
   int kind = bytes[0] & 3;
   int ahead = (bytes[2] - rx->expected) & 0xFF;
+  if (kind < 2) {
+    log_ack(ref, bytes, cycle);
+    log_dlp(ref, bytes, cycle);
+  }
+  int error_class = -1;
+  if (kind == 0 && ahead > 0 && ahead < PTM_REF_WINDOW && !rx->episode)
+    error_class = PTM_ERR_RX_SEQ_GAP;
+  else if (kind == 0 && ahead >= PTM_REF_WINDOW && ahead < 256 - PTM_REF_WINDOW)
+    error_class = PTM_ERR_RX_OUT_OF_WINDOW;
+  else if (kind == 1 && ahead >= PTM_REF_WINDOW && ahead < 255)
+    error_class = PTM_ERR_RX_NOP_SEQ;
+  else if (kind > 1)
+    error_class = PTM_ERR_RX_KIND_RSVD;
+  if (error_class >= 0)
+    log_add(ref, error_class, bytes[2], 0, rx->expected, 0, 0, cycle, decision, decision);
+
   if (kind == 0) {
     if (ahead == 0) {
       rx_count(rx, PTM_REF_RX_ACCEPT, cycle);
       rx->expected = (rx->expected + 1) & 0xFF;
+      log_expected(ref, decision, rx->expected);
       rx_close(rx, cycle);
       return PTM_REF_RX_ACCEPT;
     }
@@ -1045,6 +1155,283 @@ int64_t ptm_ref_rx_nak(void *handle, int which) {
     case PTM_REF_NAK_LAST_EVENT: return rx->nak_last_event;
     default: return -1;
   }
+}
+
+/* first-error log of each adapter, from the events at its ports */
+
+/* Flits that an adapter may have started but not yet sent whole on RDI: the output buffer and the
+   output register. Only a corrupted ACK_SEQ can name one of them. */
+#define PTM_REF_UNSEEN_FLITS 6
+
+/* How far back a timeout may have fired before its replay left a loaded transmit path */
+#define PTM_REF_LOADED_REACH 1024
+
+static void log_add(ptm_ref_t *adapter_rx, int error_class, int seq, int seq_span, int ref,
+                    int ref_span, int rx_run, int64_t cause, int64_t earliest, int64_t latest) {
+  ptm_ref_log_t *log = &adapter_rx->log;
+  log->entries = (ptm_ref_log_entry_t *)grow(log->entries, &log->capacity, log->count + 1,
+                                             sizeof *log->entries);
+  ptm_ref_log_entry_t *entry = &log->entries[log->count++];
+  entry->error_class = error_class;
+  entry->seq = seq & 0xFF;
+  entry->seq_span = seq_span;
+  entry->ref = ref & 0xFF;
+  entry->ref_span = ref_span;
+  entry->rx_run = rx_run;
+  entry->cause = cause;
+  entry->earliest = earliest;
+  entry->latest = latest;
+  entry->optional = 0;
+  entry->pending = 0;
+}
+
+static int log_received_class(int error_class) {
+  return error_class <= PTM_ERR_NAK_RETIRED || error_class == PTM_ERR_DLLP_RX_UNCLASSIFIED ||
+         error_class == PTM_ERR_DLP_FLAG_ZERO || error_class == PTM_ERR_LO_DLP_MARKER;
+}
+
+/* link state Reset: flits still in the receive pipeline may be dropped undecided */
+static void log_link_reset(ptm_ref_t *ref, int64_t cycle) {
+  ptm_ref_log_t *log = &ref->log;
+  for (int64_t i = log->count - 1; i >= 0 && log->entries[i].cause > cycle - 64; i--)
+    if (log_received_class(log->entries[i].error_class) &&
+        log->entries[i].cause > cycle - PTM_REF_RX_FLUSH_REACH - 1)
+      log->entries[i].optional = 1;
+  log->acked = 0xFF;
+  log->acked_unknown = 0;
+  log->history_count = 0;
+  memset(log->naks, 0, sizeof log->naks);
+}
+
+static void log_expected(ptm_ref_t *ref, int64_t edge, int expected) {
+  ptm_ref_log_t *log = &ref->log;
+  log->history = (ptm_ref_expected_t *)grow(log->history, &log->history_capacity,
+                                            log->history_count + 1, sizeof *log->history);
+  log->history[log->history_count].edge = edge;
+  log->history[log->history_count].expected = expected;
+  log->history_count++;
+}
+
+/* the expected sequence before the changes of the cycle that ends at this edge */
+static int log_expected_at(const ptm_ref_log_t *log, int64_t edge) {
+  for (int64_t i = log->history_count - 1; i >= 0; i--)
+    if (log->history[i].edge < edge) return log->history[i].expected;
+  return 0;
+}
+
+/* The ack fields of a CRC-good flit act at edge B + 3. acked follows the acks the far side sent.
+   An ACK_SEQ beyond the flits seen on RDI but within the unseen ones may or may not be valid, and
+   the model then gives up acked until the next link Reset. */
+static void log_ack(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle) {
+  ptm_ref_log_t *log = &ref->log;
+  ptm_ref_t *tx = ref->partner;
+  ptm_ref_session_t *link = tx ? session(tx, tx->tx_session) : NULL;
+  int next = link ? (int)(link->wire_new & 0xFF) : 0;
+  int a = bytes[3];
+  int nak = bytes[0] >> 3 & 1;
+  int64_t edge = cycle + 3;
+  int seen = (next - 1 - log->acked) & 0xFF;
+  int r = (a - log->acked) & 0xFF;
+  int reach = seen + PTM_REF_UNSEEN_FLITS;
+  int retired = nak && r >= 256 - PTM_REF_WINDOW;
+
+  if (log->acked_unknown) {
+    log_add(ref, PTM_ERR_ACK_BAD, a, 0, 0, -1, 0, cycle, edge, edge);
+    log->entries[log->count - 1].optional = 1;
+    if (nak) {
+      log_add(ref, PTM_ERR_NAK_RETIRED, a, 0, 0, -1, 0, cycle, edge, edge);
+      log->entries[log->count - 1].optional = 1;
+    }
+    return;
+  }
+  if (retired) {
+    log_add(ref, PTM_ERR_NAK_RETIRED, a, 0, log->acked, 0, 0, cycle, edge, edge);
+  } else if (r > reach) {
+    log_add(ref, PTM_ERR_ACK_BAD, a, 0, log->acked, 0, 0, cycle, edge, edge);
+    return;
+  } else if (r > seen) {
+    log_add(ref, PTM_ERR_ACK_BAD, a, 0, log->acked, 0, 0, cycle, edge, edge);
+    log->entries[log->count - 1].optional = 1;
+    log->acked_unknown = 1;
+    return;
+  }
+  if (nak) {
+    ptm_ref_nak_seen_t *seen_nak = &log->naks[log->nak_next];
+    seen_nak->edge = cycle;
+    seen_nak->seq = retired ? log->acked + 1 : a + 1;
+    seen_nak->valid = 1;
+    log->nak_next = (log->nak_next + 1) % (int)(sizeof log->naks / sizeof log->naks[0]);
+  }
+  if (!retired) log->acked = a;
+}
+
+/* DLP receive raises its classes after the decision edge, within the lag of the log. */
+static void log_dlp(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle) {
+  ptm_ref_session_t *link = session(ref, ref->rx_session);
+  ptm_ref_t *own = ref->partner;
+  int flag = bytes[0] >> 4 & 1;
+  uint32_t dlp = le32(bytes + 248);
+  int error_class = -1;
+  if (!flag && dlp == 0) return;
+  if (flag && dlp == 0) {
+    error_class = PTM_ERR_DLP_FLAG_ZERO;
+  } else if (flag && dlp >> 31) {
+    if (link && link->mode_lo == 1) error_class = PTM_ERR_LO_DLP_MARKER;
+  } else if (own) {
+    int first = flag ? PTM_REF_ROWS / 2 : 0;
+    error_class = PTM_ERR_DLLP_RX_UNCLASSIFIED;
+    for (int row = first; row < first + PTM_REF_ROWS / 2; row++) {
+      uint32_t word = row_at(&own->store.rows[row], cycle + 2);
+      uint32_t mask = word >> 8 & 0xFF;
+      if ((word & PTM_DCLS_VALID) && (dlp & mask) == (word & 0xFF & mask)) error_class = -1;
+    }
+  }
+  if (error_class >= 0)
+    log_add(ref, error_class, 0, 0, 0, 0, 0, cycle, cycle + 2, cycle + PTM_REF_COUNT_LAG - 1);
+}
+
+void ptm_ref_pair(void *first, void *second) {
+  ((ptm_ref_t *)first)->partner = (ptm_ref_t *)second;
+  ((ptm_ref_t *)second)->partner = (ptm_ref_t *)first;
+}
+
+/* Any write to ERR_LOG clears it. The access phase ends at this edge. */
+void ptm_ref_log_write(void *handle, int64_t edge) { ((ptm_ref_t *)handle)->log.written = edge; }
+
+/* A flit whose beat 1 transferred on FDI transmit at this edge */
+void ptm_ref_log_fdi_flit(void *handle, const ptm_ref_word_t *words, int64_t cycle) {
+  ptm_ref_t *tx = (ptm_ref_t *)handle;
+  ptm_ref_session_t *link = session(tx, tx->tx_session);
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  int error_class = -1;
+  unpack(words, bytes);
+  if (!link || !tx->partner || !(bytes[0] >> 4 & 1)) return;
+  if (link->mode_lo == 1)
+    error_class = PTM_ERR_FDI_WRONG_MODE;
+  else if (!(bytes[251] >> 7))
+    error_class = PTM_ERR_FDI_MARKER_FLAG;
+  if (error_class >= 0)
+    log_add(tx->partner, error_class, 0, 0, 0, 0, 0, cycle, cycle, cycle + PTM_REF_COUNT_LAG - 1);
+}
+
+/* The first flit of a replay left the transmitter with its commit point at this edge. On an
+   unloaded path with no flit committed two edges before, the timeout fired at commit - 4 and no
+   new flit started in that cycle. Otherwise the last new flit may have started in it. */
+void ptm_ref_log_replay(void *handle, int timeout, int first_seq, int64_t commit, int unloaded) {
+  ptm_ref_t *tx = (ptm_ref_t *)handle;
+  ptm_ref_t *rx = tx->partner;
+  ptm_ref_session_t *link = session(tx, tx->tx_session);
+  if (!rx || !link) return;
+  ptm_ref_log_t *log = &rx->log;
+  int last_new = (int)((link->wire_new - 1) & 0xFF);
+  int tight = unloaded && tx->commit_before < commit - 2;
+
+  for (int64_t i = log->count - 1; i >= 0 && log->entries[i].cause > commit - 4096; i--) {
+    ptm_ref_log_entry_t *entry = &log->entries[i];
+    if (!entry->pending) continue;
+    int exact = unloaded && commit == entry->cause + 7;
+    entry->ref = exact ? last_new : (last_new - 1) & 0xFF;
+    entry->ref_span = exact ? 0 : 1;
+    entry->pending = 0;
+  }
+  if (!timeout) return;
+  if (tight)
+    log_add(rx, PTM_ERR_REPLAY_TIMEOUT, first_seq, 0, last_new, 0, 0, commit - 4, commit - 4,
+            commit - 4);
+  else if (unloaded)
+    log_add(rx, PTM_ERR_REPLAY_TIMEOUT, first_seq, 0, last_new - 1, 1, 0, commit - 5, commit - 5,
+            commit - 4);
+  else
+    log_add(rx, PTM_ERR_REPLAY_TIMEOUT, first_seq, -1, last_new - 1, 1, 0,
+            commit - PTM_REF_LOADED_REACH, commit - PTM_REF_LOADED_REACH, commit - 4);
+}
+
+/* rdi_lp_state_req shows Retrain after this edge, so the request fired at the edge before. A Nak
+   whose beat 1 came four edges earlier makes it the Nak run's, and an open Nak episode makes it
+   the retry run's. Without the Nak-run count the model cannot tell which one reached NAK_RUN when
+   both fit, so either entry may be logged. With neither, a replay timeout made it, and class 7 of
+   the same cycle is logged instead. */
+void ptm_ref_log_retrain(void *handle, int64_t request_edge) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_log_t *log = &ref->log;
+  int64_t fire = request_edge - 1;
+  int found = 0;
+  for (int i = 0; i < (int)(sizeof log->naks / sizeof log->naks[0]); i++) {
+    ptm_ref_nak_seen_t *nak = &log->naks[i];
+    if (!nak->valid || nak->edge + 4 != request_edge) continue;
+    log_add(ref, PTM_ERR_RETRAIN, nak->seq, 0, 0, -1, 0, nak->edge, fire, fire);
+    log->entries[log->count - 1].pending = 1;
+    found = 1;
+  }
+  if (ref->rx.episode) {
+    int expected = log_expected_at(log, fire);
+    log_add(ref, PTM_ERR_RETRAIN, expected - 1, 0, expected, 0, 1, fire, fire, fire);
+    found = 1;
+  }
+  if (!found) log_add(ref, PTM_ERR_RETRAIN, 0, -1, 0, -1, 0, fire, fire, fire);
+}
+
+static int log_fits(const ptm_ref_log_entry_t *entry, uint32_t value) {
+  int seq = value >> 8 & 0xFF;
+  int ref = value & 0xFF;
+  if (value >> 31 != 1 || (int)(value >> 16 & 0x1F) != entry->error_class) return 0;
+  if ((int)(value >> 21 & 1) != entry->rx_run || (value & 0x7FC00000u) != 0) return 0;
+  if (entry->seq_span >= 0 && ((seq - entry->seq) & 0xFF) > entry->seq_span) return 0;
+  if (entry->pending) return 1;
+  return entry->ref_span < 0 || ((ref - entry->ref) & 0xFF) <= entry->ref_span;
+}
+
+static int log_precedes(const ptm_ref_log_entry_t *first, const ptm_ref_log_entry_t *other) {
+  return first->latest < other->earliest ||
+         (first->latest == other->earliest && first->error_class < other->error_class);
+}
+
+/* Judges ERR_LOG as read with its setup phase in the cycle ending at edge setup. Returns 0 for a
+   single allowed value, 2 for a value within a set of several, 1 when an entry that may be the
+   first is still within the lag of the read, and PTM_REF_FAIL otherwise. */
+int ptm_ref_log_check(void *handle, uint32_t value, int64_t setup) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_log_t *log = &ref->log;
+  int64_t written = log->written;
+  int64_t start = log->count;
+  int possible = 0;
+  int fits = 0;
+  int empty_allowed = 1;
+  char list[300] = "";
+  size_t used = 0;
+
+  while (start > 0 && log->entries[start - 1].latest >= written - PTM_REF_LOADED_REACH) start--;
+
+  for (int64_t i = start; i < log->count; i++) {
+    const ptm_ref_log_entry_t *entry = &log->entries[i];
+    int certain = !entry->optional && entry->earliest >= written && entry->latest < setup &&
+                  entry->cause + PTM_REF_COUNT_LAG <= setup;
+    if (certain) empty_allowed = 0;
+  }
+  for (int64_t i = start; i < log->count; i++) {
+    const ptm_ref_log_entry_t *entry = &log->entries[i];
+    int dominated = 0;
+    if (entry->latest < written || entry->earliest >= setup) continue;
+    for (int64_t j = start; j < log->count && !dominated; j++) {
+      const ptm_ref_log_entry_t *other = &log->entries[j];
+      dominated = j != i && !other->optional && other->earliest >= written &&
+                  other->latest < setup && other->cause + PTM_REF_COUNT_LAG <= setup &&
+                  log_precedes(other, entry);
+    }
+    if (dominated) continue;
+    if (entry->cause + PTM_REF_COUNT_LAG > setup || entry->latest >= setup) return 1;
+    possible++;
+    if (log_fits(entry, value)) fits = 1;
+    if (used < sizeof list - 40)
+      used += (size_t)snprintf(list + used, sizeof list - used, " class %d seq %d%s ref %d%s%s",
+                               entry->error_class, entry->seq, entry->seq_span ? "+" : "",
+                               entry->ref, entry->ref_span || entry->pending ? "+" : "",
+                               entry->rx_run ? " rx_run" : "");
+  }
+  if (value == 0 && empty_allowed) return possible ? 2 : 0;
+  if (fits) return possible + empty_allowed > 1 ? 2 : 0;
+  return fail(ref, "ERR_LOG %08x, the model allows%s%s", value, empty_allowed ? " 0" : "",
+              possible ? list : " no entry");
 }
 
 const char *ptm_ref_message(void *handle) { return ((ptm_ref_t *)handle)->message; }

@@ -112,6 +112,13 @@ void ptm_ref_rx_clear(void *ref, int counter, int64_t cycle);
 int64_t ptm_ref_rx_expected(void *ref, int which, int64_t read_cycle, int bound);
 int64_t ptm_ref_rx_nak(void *ref, int which);
 
+void ptm_ref_pair(void *first, void *second);
+void ptm_ref_log_write(void *ref, int64_t edge);
+void ptm_ref_log_fdi_flit(void *ref, const ptm_ref_word_t *flit, int64_t cycle);
+void ptm_ref_log_replay(void *ref, int timeout, int first_seq, int64_t commit, int unloaded);
+void ptm_ref_log_retrain(void *ref, int64_t request_edge);
+int ptm_ref_log_check(void *ref, uint32_t value, int64_t setup);
+
 const char *ptm_ref_message(void *ref);
 int64_t ptm_ref_stat(void *ref, int which);
 int64_t ptm_ref_latency_bin(void *ref, int bin);

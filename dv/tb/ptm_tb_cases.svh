@@ -338,6 +338,7 @@
     if (log != (32'h8000_0000 | ERR_RX_CRC << 16 | 32'hFF00))
       tb_error($sformatf("B: ERR_LOG %08x after the corrupted NOP flits, expected %08x", log,
                          32'h8000_0000 | ERR_RX_CRC << 16 | 32'hFF00));
+    check_log(SIDE_B, "the corrupted NOP flits");
     wait_link_state(LINK_RETRAIN, 100);
 
     // one DLLP offered during Retrain waits for Active
@@ -714,6 +715,14 @@
     repeat (400) @(posedge clk);
   endtask
 
+  // The log of the receiving adapter is cleared before the fault and read after it.
+  task automatic logged_fault(input int side, input hit_e kind, input fault_e fault,
+                              input string what);
+    apb_write(REG_ERR_LOG, 0, 1 - side);
+    raise_rx_fault(side, kind, fault, what);
+    check_log(1 - side, what);
+  endtask
+
   task automatic check_irq_per_class(input int side, input int unsigned expected);
     int unsigned status;
     int unsigned data;
@@ -754,17 +763,17 @@
     send(-1, -1);
     repeat (500) @(posedge clk);
 
-    raise_rx_fault(SIDE_A, HIT_PAYLOAD, FAULT_CORRUPT, "a CRC error");
-    raise_rx_fault(SIDE_A, HIT_PAYLOAD, FAULT_SEQ_SKIP, "a sequence gap");
-    raise_rx_fault(SIDE_A, HIT_PAYLOAD, FAULT_SEQ_AHEAD, "an out-of-window flit");
-    raise_rx_fault(SIDE_A, HIT_NOP, FAULT_SEQ_AHEAD, "a NOP flit with a bad SEQ");
-    raise_rx_fault(SIDE_A, HIT_PAYLOAD, FAULT_KIND_RSVD, "a reserved kind");
-    raise_rx_fault(SIDE_A, HIT_PAYLOAD, FAULT_DLP_UNCLASSIFIED, "an unclassified DLLP");
+    logged_fault(SIDE_A, HIT_PAYLOAD, FAULT_CORRUPT, "a CRC error");
+    logged_fault(SIDE_A, HIT_PAYLOAD, FAULT_SEQ_SKIP, "a sequence gap");
+    logged_fault(SIDE_A, HIT_PAYLOAD, FAULT_SEQ_AHEAD, "an out-of-window flit");
+    logged_fault(SIDE_A, HIT_NOP, FAULT_SEQ_AHEAD, "a NOP flit with a bad SEQ");
+    logged_fault(SIDE_A, HIT_PAYLOAD, FAULT_KIND_RSVD, "a reserved kind");
+    logged_fault(SIDE_A, HIT_PAYLOAD, FAULT_DLP_UNCLASSIFIED, "an unclassified DLLP");
     dllp_on[SIDE_A] = 1'b0;
-    raise_rx_fault(SIDE_A, HIT_ZERO_DLP, FAULT_FLAG_ZERO, "a flag over a zero DLP");
+    logged_fault(SIDE_A, HIT_ZERO_DLP, FAULT_FLAG_ZERO, "a flag over a zero DLP");
     dllp_on[SIDE_A] = 1'b1;
-    raise_rx_fault(SIDE_B, HIT_PAYLOAD, FAULT_ACK_AHEAD, "a bad ack");
-    raise_rx_fault(SIDE_B, HIT_PAYLOAD, FAULT_NAK_RETIRED, "a Nak for a retired flit");
+    logged_fault(SIDE_B, HIT_PAYLOAD, FAULT_ACK_AHEAD, "a bad ack");
+    logged_fault(SIDE_B, HIT_PAYLOAD, FAULT_NAK_RETIRED, "a Nak for a retired flit");
     expected_b |= 1 << ERR_RX_CRC | 1 << ERR_RX_SEQ_GAP | 1 << ERR_RX_OUT_OF_WINDOW |
         1 << ERR_RX_NOP_SEQ | 1 << ERR_RX_KIND_RSVD | 1 << ERR_DLLP_RX_UNCLASSIFIED |
         1 << ERR_DLP_FLAG_ZERO;
@@ -772,32 +781,43 @@
 
     // bad DLLPs and a bad marker flag from A's protocol layer
     for (int bad = 1; bad <= 3; bad++) begin
+      apb_write(REG_ERR_LOG, 0, SIDE_A);
       dllp_bad[SIDE_A] = bad;
       repeat (100) @(posedge clk);
+      check_log(SIDE_A, $sformatf("bad DLLP %0d", bad));
     end
     if (DLLP_W < 32) begin
+      apb_write(REG_ERR_LOG, 0, SIDE_A);
       ofc_toggle[SIDE_A] = 1'b1;
       expected_a |= 1 << ERR_DLLP_TX_OFC_CHANGE;
+      repeat (100) @(posedge clk);
+      check_log(SIDE_A, "a changing fdi_lp_dllp_ofc");
     end
+    apb_write(REG_ERR_LOG, 0, SIDE_A);
     bad_flags[SIDE_A] = 1;
     repeat (300) @(posedge clk);
+    check_log(SIDE_A, "a bad marker flag");
     expected_a |= 1 << ERR_DLLP_TX_UNCLASSIFIED | 1 << ERR_DLLP_TX_ZERO |
         1 << ERR_DLLP_TX_OFC_BIT31 | 1 << ERR_FDI_MARKER_FLAG;
 
     // a second DLLP of a non-replacing type while the first waits behind a stall
+    apb_write(REG_ERR_LOG, 0, SIDE_A);
     other_dllp_pct[SIDE_A] = 100;
     stall_hold[SIDE_A] = 1'b1;
     repeat (150) @(posedge clk);
     stall_hold[SIDE_A] = 1'b0;
     other_dllp_pct[SIDE_A] = 0;
     repeat (300) @(posedge clk);
+    check_log(SIDE_A, "a dropped DLLP");
     expected_a |= 1 << ERR_DLLP_TX_DROP;
 
     // B's flits are lost: A times out, and A's Nak run of two asks for a retrain
+    apb_write(REG_ERR_LOG, 0, SIDE_A);
     blackout[SIDE_B] = 1'b1;
     wait_for(COUNT_RETRAINS, SIDE_A, 1, 8000, "a retrain");
     blackout[SIDE_B] = 1'b0;
     wait_link_up();
+    check_log(SIDE_A, "the lost flits of B and the retrain");
     expected_a |= 1 << ERR_REPLAY_TIMEOUT | 1 << ERR_RETRAIN | 1 << ERR_RX_CRC;
     repeat (500) @(posedge clk);
 
@@ -807,9 +827,11 @@
     apb_write(REG_CTRL, 1 << CTRL_MODE_LO_BIT | 1 << CTRL_LINK_EN_BIT);
     wait_link_up();
     repeat (300) @(posedge clk);
-    raise_rx_fault(SIDE_A, HIT_PAYLOAD, FAULT_DLP_MARKER, "a marker in the DLP");
+    logged_fault(SIDE_A, HIT_PAYLOAD, FAULT_DLP_MARKER, "a marker in the DLP");
+    apb_write(REG_ERR_LOG, 0, SIDE_A);
     bad_flags[SIDE_A] = 1;
     repeat (300) @(posedge clk);
+    check_log(SIDE_A, "a marker flag in the wrong mode");
     expected_b |= 1 << ERR_LO_DLP_MARKER;
     expected_a |= 1 << ERR_FDI_WRONG_MODE;
 
@@ -969,6 +991,7 @@
     check_first_error(SIDE_B, ERR_RX_SEQ_GAP, log);
     if (8'(log[15:8] - log[7:0]) != 8'd1)
       tb_error($sformatf("ERR_LOG %08x: SEQ and expected are not one apart", log));
+    check_log(SIDE_B, "the sequence gap");
   endtask
 
   // reset_delivery
@@ -1114,6 +1137,7 @@
     if (log != {1'b1, 10'h0, 5'(ERR_RX_CRC), crc_bad_seq, expected})
       tb_error($sformatf("B: ERR_LOG %08x, expected class %0d, SEQ %0d and expected sequence %0d",
                          log, ERR_RX_CRC, crc_bad_seq, expected));
+    check_log(SIDE_B, "the CRC-bad flit");
   endtask
 
   // status_replay
@@ -1464,6 +1488,7 @@
     if (log != {1'b1, 10'h0, 5'(ERR_RX_CRC), arrived_seq, flip_target})
       tb_error($sformatf("B: ERR_LOG %08x, expected class %0d, SEQ %0d and expected sequence %0d",
                          log, ERR_RX_CRC, arrived_seq, flip_target));
+    check_log(SIDE_B, $sformatf("the flipped bit %0d", bit_index));
     if (!flip_nak_seen || flip_nak_ack != flip_target - 8'd1)
       tb_error($sformatf("A's first Nak %s ACK_SEQ %0d, expected %0d",
                          flip_nak_seen ? "carried" : "never came,", flip_nak_ack,

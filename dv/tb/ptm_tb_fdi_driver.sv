@@ -114,6 +114,7 @@ module ptm_tb_fdi_driver
         end else begin
           int index;
           index = ptm_ref_tx_flit(model[SIDE], flit, int'(flit_marker));
+          ptm_ref_log_fdi_flit(model[SIDE], flit, cycle);
           if (index < 0) tb_error(ptm_ref_message(model[SIDE]));
           else begin
             fdi_accept0[SIDE][index] = accept0;

@@ -44,6 +44,7 @@ module ptm_tb_monitor
   longint reset_seen;
   longint last_replay_cycle;
   logic [7:0] last_ack;
+  longint unloaded_since = -1;
 
   // RDI input
   bit in_beat_one;
@@ -149,6 +150,8 @@ module ptm_tb_monitor
         code = 1;
         replays_timeout[SIDE]++;
       end
+      ptm_ref_log_replay(model[SIDE], int'(code == 1), flit[8*SEQ_BYTE+:8], start_cycle - 1,
+                         int'(unloaded_since >= 0 && unloaded_since <= start_cycle - 6));
       replay_start_list[SIDE].push_back(start_cycle);
       replay_cause_list[SIDE].push_back(code);
       replays[SIDE]++;
@@ -167,6 +170,7 @@ module ptm_tb_monitor
                flit[HDR_NAK_BIT] ? " Nak" : "", ptm_ref_crc_ok(flit) ? "good" : "bad", decision);
     if (ptm_ref_arrived(model[FAR], flit) == 0) begin
       crc_bad_seen[SIDE]++;
+      crc_bad_last[SIDE] = cycle;
       return;
     end
     crc_good_seen[SIDE]++;
@@ -260,6 +264,11 @@ module ptm_tb_monitor
         end
       end
     end
+
+    // the transmit path is unloaded as the specification defines it, from the cycle it qualifies
+    if (in_reset || state != LINK_ACTIVE || !rdi_pl_trdy) unloaded_since = -1;
+    else if (unloaded_since < 0 && previous_state == LINK_ACTIVE && !rdi_lp_valid)
+      unloaded_since = cycle;
 
     // RDI output: every beat that transfers is checked as part of its flit
     if (held && state == LINK_ACTIVE && (!rdi_lp_valid || rdi_lp_data != held_data))

@@ -67,6 +67,17 @@ package ptm_tb_pkg;
   import "DPI-C" function longint ptm_ref_rx_expected(input chandle handle, input int which,
                                                      input longint read_cycle, input int bound);
   import "DPI-C" function longint ptm_ref_rx_nak(input chandle handle, input int which);
+  import "DPI-C" function void ptm_ref_pair(input chandle first, input chandle second);
+  import "DPI-C" function void ptm_ref_log_write(input chandle handle, input longint at_edge);
+  import "DPI-C" function void ptm_ref_log_fdi_flit(input chandle handle, input flit_t flit,
+                                                   input longint cycle);
+  import "DPI-C" function void ptm_ref_log_replay(input chandle handle, input int timeout,
+                                                 input int first_seq, input longint commit,
+                                                 input int unloaded);
+  import "DPI-C" function void ptm_ref_log_retrain(input chandle handle,
+                                                  input longint request_edge);
+  import "DPI-C" function int ptm_ref_log_check(input chandle handle, input int unsigned value,
+                                               input longint setup);
 
   // register header
   import "DPI-C" ptm_ref_dcls = function int PTM_DCLS(input int n);
@@ -206,6 +217,7 @@ package ptm_tb_pkg;
   int dllp_checked[2];
   int naks_in_replay[2];
   int crc_bad_seen[2];
+  longint crc_bad_last[2];
   int crc_good_seen[2];
   int naks_seen[2];
   int dllp_rejected[2];

@@ -18,6 +18,7 @@
       if (rdi_lp_state_req[side] == LINK_RETRAIN && request_before[side] != LINK_RETRAIN) begin
         retrain_request_edge[side] = cycle - 1;
         retrain_requests[side]++;
+        if (rst_n[side]) ptm_ref_log_retrain(model[1-side], cycle - 1);
       end
       request_before[side] = rdi_lp_state_req[side];
 
@@ -91,6 +92,7 @@
     if (log != expected)
       tb_error($sformatf("%s: ERR_LOG %08x after %s, expected %08x", side_name(side), log, what,
                          expected));
+    check_log(side, what);
   endtask
 
   task automatic quiet_link(input int settle = 600);
@@ -457,4 +459,34 @@
     wait_drained();
     final_checks(1'b0);
     print_counters();
+  endtask
+
+  // With NAK_RUN 1 at A, a Nak for a retired flit fires class 6 and, through the Nak run, class 8
+  // in the same cycle. The log must hold class 6.
+  task automatic test_log_same_cycle();
+    int requests;
+    longint arrival;
+    bring_up();
+    apb_write(REG_NAK_RUN, 1, SIDE_A);
+    flit_gap_pct = '{20, 20};
+    send(-1, -1);
+    repeat (800) @(posedge clk);
+    apb_write(REG_ERR_LOG, 0, SIDE_A);
+    requests = retrain_requests[SIDE_A];
+    nak_arrival[SIDE_A].delete();
+    hit_kind[SIDE_B] = HIT_PAYLOAD;
+    hit_fault[SIDE_B] = FAULT_NAK_RETIRED;
+    hit_count[SIDE_B] = 1;
+    wait_hit_made(SIDE_B, 3000, "the Nak for a retired flit");
+    repeat (400) @(posedge clk);
+    if (retrain_requests[SIDE_A] == requests || nak_arrival[SIDE_A].size() == 0) begin
+      tb_error("the Nak for a retired flit asked for no Retrain, so the classes did not meet");
+    end else begin
+      arrival = nak_arrival[SIDE_A][0];
+      expect_edge("A's Retrain request after the Nak for a retired flit",
+                  retrain_request_edge[SIDE_A], arrival + 4);
+    end
+    check_log(SIDE_A, "classes 6 and 8 in one cycle");
+    apb_write(REG_NAK_RUN, NAK_RUN_RESET, SIDE_A);
+    stop_and_drain();
   endtask

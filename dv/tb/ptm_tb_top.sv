@@ -466,6 +466,7 @@ module ptm_tb_top
                             int'(pstrb[side]), cycle);
         if (paddr[side] >= PTM_CNT(0) && paddr[side] < PTM_CNT(CNT_NUM) && paddr[side][1:0] == 0)
           ptm_ref_rx_clear(rx, (paddr[side] - PTM_CNT(0)) / 4, cycle);
+        if (paddr[side] == REG_ERR_LOG) ptm_ref_log_write(rx, cycle);
         if (paddr[side] == REG_NAK_RETRY) begin
           for (int lane = 0; lane < 2; lane++)
             if (pstrb[side][lane]) nak_retry_value[side][8*lane+:8] = pwdata[side][8*lane+:8];
@@ -535,6 +536,28 @@ module ptm_tb_top
       tb_error($sformatf("%s: %0d Nak flits left on RDI, CNT_RX_NAK_SCHED %0d + %s %0d, %s %0d",
                          side_name(side), sent, scheduled, "CNT_RX_NAK_RETRY", retried,
                          "withdrawn or cut off at most", allowance));
+  endtask
+
+  // ERR_LOG against the log model, read again while an entry that may come first is within the
+  // lag of the read
+  int log_checks;
+  int log_set_checks;
+
+  task automatic check_log(input int side, input string what);
+    chandle adapter = model[1-side];
+    int unsigned log;
+    int result = 1;
+    for (int attempt = 0; attempt < 8 && result == 1; attempt++) begin
+      if (attempt > 0) repeat (24) @(posedge clk);
+      apb_read(REG_ERR_LOG, log, side);
+      result = ptm_ref_log_check(adapter, log, apb_setup_cycle[side]);
+    end
+    log_checks++;
+    if (result == 2) log_set_checks++;
+    $display("%s: ERR_LOG %08x after %s%s", side_name(side), log, what,
+             result == 2 ? ", one of a set the model allows" : "");
+    if (result == 1) tb_error($sformatf("%s: ERR_LOG never settled after %s", side_name(side), what));
+    else if (result < 0) tb_error($sformatf("after %s: %s", what, ptm_ref_message(adapter)));
   endtask
 
   // Receive decisions of both adapters, every counter exactly
@@ -888,9 +911,24 @@ module ptm_tb_top
   task automatic test_lost_ack();
     bring_up();
     dllp_on = '{1'b0, 1'b0};
+
+    // A longer timeout leaves room to clear the log between the last CRC error and the expiry.
+    // A's Nak retries are off, because each one draws another corrupted NOP flit from B.
+    apb_write(REG_REPLAY_TIMEOUT, 600, SIDE_A);
+    apb_write(REG_NAK_RETRY, 0, SIDE_A);
     send(20, 0);
     blackout[SIDE_B] = 1'b1;
+
+    // B's corrupted ack flits log CRC errors at A, so the log is cleared once they stop
+    for (int waited = 0; waited < 3000; waited++) begin
+      if (crc_bad_seen[SIDE_A] != 0 && cycle - crc_bad_last[SIDE_A] >= 80) break;
+      @(posedge clk);
+    end
+    $display("cycle %0d: A's log cleared, the last CRC-bad flit came at cycle %0d", cycle,
+             crc_bad_last[SIDE_A]);
+    apb_write(REG_ERR_LOG, 0, SIDE_A);
     wait_for(COUNT_TIMEOUT_REPLAYS, SIDE_A, 1, 3000, "a replay timeout");
+    check_log(SIDE_A, "the replay timeout");
     blackout[SIDE_B] = 1'b0;
     wait_drained();
     final_checks(1'b0);
@@ -978,12 +1016,15 @@ module ptm_tb_top
     apb_write(REG_NAK_RUN, 3);
     send(-1, -1);
     repeat (500) @(posedge clk);
+    apb_write(REG_ERR_LOG, 0);
     blackout[SIDE_A] = 1'b1;
     wait_for(COUNT_RETRAINS, SIDE_A, 1, 20000, "a retrain");
     blackout[SIDE_A] = 1'b0;
     repeat (2000) @(posedge clk);
     stop_and_drain();
     check_counters();
+    check_log(SIDE_A, "A's Nak run");
+    check_log(SIDE_B, "the corrupted flits of A");
     if (phy_retrains != 1) tb_error($sformatf("%0d retrains, expected one", phy_retrains));
     if (counters[SIDE_A][CNT_RETRAIN_TX] + counters[SIDE_B][CNT_RETRAIN_RX] == 0)
       tb_error("no retrain request was counted");
@@ -1215,6 +1256,7 @@ module ptm_tb_top
       endcase
       if (!fields_ok)
         tb_error($sformatf("ERR_LOG %08x: sequence fields do not fit the fault", log));
+      check_log(far, "the aimed fault");
     end
   endtask
 
@@ -1404,6 +1446,7 @@ module ptm_tb_top
     if (rtt < 8) $fatal(1, "RTT below 8 is not modelled");
     model[SIDE_A] = ptm_ref_new("A to B");
     model[SIDE_B] = ptm_ref_new("B to A");
+    ptm_ref_pair(model[SIDE_A], model[SIDE_B]);
     traffic_defaults();
     clear_measurements();
     $display("test %s, seed %0d, RTT %0d, flit error rate %0d ppm, DLLP_W %0d", test, seed, rtt,
@@ -1476,6 +1519,7 @@ module ptm_tb_top
       "reg_reset": test_reg_reset();
       "counter_clear": test_counter_clear();
       "irq_classes": test_irq_classes();
+      "log_same_cycle": test_log_same_cycle();
       "dcls_live": test_dcls_live();
       "dcls_meet": test_dcls_meet();
       "seq_gap": test_seq_gap();
