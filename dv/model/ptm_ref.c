@@ -12,8 +12,8 @@
 /* A counter shows an event to a read whose setup phase is this many cycles after the transfer. */
 #define PTM_REF_COUNT_LAG 16
 
-/* tolerance of a port-level timer check */
-#define PTM_REF_TIMER_SLACK 8
+/* Edges from the start edge of a flit to its commit point on an unloaded transmit path */
+#define PTM_REF_START_TO_COMMIT 3
 
 /* The RDI-to-FDI latency limit, plus the cycle the link state takes to show. A flit whose beat 1
    came this close before the link state entered Reset may be flushed before it is judged. */
@@ -153,10 +153,18 @@ typedef struct {
   int expected;
   int episode;
   int requested;
+  int64_t request_first;
+  int64_t request_last;
+  int closing;
+  int64_t close_edge;
+  int64_t closing_first;
+  int retry_armed;
+  int64_t retry_first;
+  int64_t retry_last;
   int nak_shown;
   int nak_period;
-  int64_t nak_base;
   int64_t nak_wire;
+  int64_t nak_withdrawn;
   int64_t nak_allowance;
   int64_t nak_last_event;
   ptm_ref_events_t events[PTM_REF_RX_NUM];
@@ -977,9 +985,12 @@ void ptm_ref_rx_reset(void *handle, int64_t cycle) {
   rx->expected = 0;
   rx->episode = 0;
   rx->requested = 0;
+  rx->closing = 0;
+  rx->retry_armed = 0;
   rx->nak_shown = 0;
   rx->nak_period = PTM_NAK_RETRY_RESET;
   rx->nak_wire = 0;
+  rx->nak_withdrawn = 0;
   rx->nak_allowance = 0;
   rx->nak_last_event = cycle;
   ptm_ref_t *ref = (ptm_ref_t *)handle;
@@ -988,17 +999,45 @@ void ptm_ref_rx_reset(void *handle, int64_t cycle) {
   log_link_reset(ref, cycle);
 }
 
-/* Retries the Nak retry timer may have asked for since the episode's last Nak started. */
-static int64_t rx_retries_possible(const ptm_ref_rx_t *rx, int64_t cycle) {
-  int64_t period = rx->nak_period - PTM_REF_TIMER_SLACK;
-  if (period < 1) period = 1;
-  return cycle > rx->nak_base ? (cycle - rx->nak_base) / period : 0;
+/* Nak requests and retries. A request made at an edge from request_first to request_last is
+   carried by the first flit started after it. On an unloaded path a flit started at its commit
+   point minus three, otherwise at any edge from the request on up to that point. The retry timer
+   runs from that start edge, so a retry falls between retry_first and retry_last. */
+
+/* A retry whose last possible edge has passed while the episode stayed open was made. */
+static void rx_settle(ptm_ref_rx_t *rx, int64_t cycle) {
+  if (rx->retry_armed && rx->retry_last < cycle) {
+    rx_count(rx, PTM_REF_RX_NAK_RETRY, rx->retry_last);
+    rx->retry_armed = 0;
+    rx->requested = 1;
+    rx->request_first = rx->retry_first;
+    rx->request_last = rx->retry_last;
+  }
+
+  /* A flit started by the close edge shows within four edges of it on an unloaded path. */
+  if (rx->closing && rx->close_edge + PTM_REF_START_TO_COMMIT + 1 < cycle) {
+    rx->nak_allowance++;
+    rx->closing = 0;
+  }
 }
 
-/* A request still open when its episode closes may be sent or withdrawn. */
-static void rx_close(ptm_ref_rx_t *rx, int64_t cycle) {
+/* The episode closes at this edge. A retry that may fall at or after it may not be made, and a
+   request still waiting at it is withdrawn unless a flit started at that edge or before. */
+static void rx_close(ptm_ref_rx_t *rx, int64_t edge) {
   if (!rx->episode) return;
-  rx->nak_allowance += rx->requested + rx_retries_possible(rx, cycle);
+  if (rx->retry_armed && rx->retry_first < edge) {
+    rx_count(rx, PTM_REF_RX_NAK_RETRY, rx->retry_last);
+    rx->events[PTM_REF_RX_NAK_RETRY].items[rx->events[PTM_REF_RX_NAK_RETRY].count - 1].open = 1;
+    rx->nak_allowance++;
+  }
+  rx->retry_armed = 0;
+
+  /* rx_settle has made every request that falls before the close */
+  if (rx->requested) {
+    rx->closing = 1;
+    rx->close_edge = edge;
+    rx->closing_first = rx->request_first;
+  }
   rx->requested = 0;
   rx->episode = 0;
 }
@@ -1008,13 +1047,15 @@ static void rx_schedule(ptm_ref_rx_t *rx, int64_t cycle) {
   rx_count(rx, PTM_REF_RX_NAK_SCHED, cycle);
   rx->episode = 1;
   rx->requested = 1;
-  rx->nak_base = cycle;
+  rx->request_first = cycle + 2;
+  rx->request_last = cycle + 2;
 }
 
 void ptm_ref_rx_state(void *handle, int state, int64_t cycle) {
   ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
   if (state == PTM_LINK_ERROR) state = PTM_LINK_RESET;
   if (state == rx->state) return;
+  rx_settle(rx, cycle);
   if (rx->state == PTM_LINK_ACTIVE) rx_close(rx, cycle);
 
   /* Reset flushes the output buffer, so a Nak flit already started never leaves. The decisions on
@@ -1026,8 +1067,9 @@ void ptm_ref_rx_state(void *handle, int state, int64_t cycle) {
            j >= 0 && log->items[j].cycle > cycle - PTM_REF_RX_FLUSH_REACH - 1; j--)
         log->items[j].open = 1;
     }
-    rx->nak_allowance += rx->nak_shown;
+    rx->nak_withdrawn += rx->nak_shown + rx->closing;
     rx->nak_shown = 0;
+    rx->closing = 0;
     rx->expected = 0;
     log_link_reset((ptm_ref_t *)handle, cycle);
   }
@@ -1041,6 +1083,7 @@ int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle)
 
   ptm_ref_t *ref = (ptm_ref_t *)handle;
   int64_t decision = cycle + 2;
+  rx_settle(rx, cycle);
 
   if (!crc_ok(bytes)) {
     rx_count(rx, PTM_REF_RX_CRC_BAD, cycle);
@@ -1073,7 +1116,7 @@ int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle)
       rx_count(rx, PTM_REF_RX_ACCEPT, cycle);
       rx->expected = (rx->expected + 1) & 0xFF;
       log_expected(ref, decision, rx->expected);
-      rx_close(rx, cycle);
+      rx_close(rx, decision);
       return PTM_REF_RX_ACCEPT;
     }
     if (ahead >= 256 - PTM_REF_WINDOW) {
@@ -1091,7 +1134,7 @@ int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle)
   }
   if (kind == 1) {
     if (ahead == 255) {
-      rx_close(rx, cycle);
+      rx_close(rx, decision);
       return PTM_REF_RX_NOP_CLOSE;
     }
     if (ahead < PTM_REF_WINDOW) {
@@ -1105,18 +1148,54 @@ int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle)
   return PTM_REF_RX_KIND_RSVD;
 }
 
-/* A Nak flit of the far adapter shows on its RDI output (done 0) or leaves it (done 1). */
-void ptm_ref_rx_nak_flit(void *handle, int done, int64_t cycle) {
+/* A Nak flit of the far adapter shows on its RDI output (done 0) or leaves it (done 1). Beat 0
+   first shows in the cycle after its commit point. */
+void ptm_ref_rx_nak_flit(void *handle, int done, int64_t cycle, int unloaded) {
   ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+  int64_t start_last = cycle - 1 - PTM_REF_START_TO_COMMIT;
+  int64_t start_first;
   if (cycle > rx->nak_last_event) rx->nak_last_event = cycle;
   if (done) {
     rx->nak_wire++;
     rx->nak_shown = 0;
     return;
   }
-  rx->requested = 0;
+  rx_settle(rx, cycle);
   rx->nak_shown = 1;
-  rx->nak_base = cycle;
+
+  /* The flit of a request that met the close of its episode. The model learns of a close two
+     edges ahead, so this flit may have started before it, and its retry timer then ran until
+     the close. */
+  if (rx->closing) {
+    start_first = unloaded ? start_last : rx->closing_first + 1;
+    rx->closing = 0;
+    if (start_last <= rx->close_edge) {
+      if (rx->nak_period > 0 && start_first + rx->nak_period < rx->close_edge) {
+        rx_count(rx, PTM_REF_RX_NAK_RETRY, start_last + rx->nak_period);
+        if (start_last + rx->nak_period >= rx->close_edge) {
+          rx->events[PTM_REF_RX_NAK_RETRY].items[rx->events[PTM_REF_RX_NAK_RETRY].count - 1].open =
+              1;
+          rx->nak_allowance++;
+        } else {
+          rx->closing = 1;
+          rx->closing_first = start_first + rx->nak_period;
+        }
+      }
+      return;
+    }
+    if (unloaded)
+      rx->nak_withdrawn++;
+    else
+      rx->nak_allowance++;
+  }
+  if (!rx->requested) return;
+  start_first = unloaded ? start_last : rx->request_first + 1;
+  rx->requested = 0;
+  if (rx->episode && rx->nak_period > 0) {
+    rx->retry_armed = 1;
+    rx->retry_first = start_first + rx->nak_period;
+    rx->retry_last = start_last + rx->nak_period;
+  }
 }
 
 void ptm_ref_rx_nak_retry(void *handle, int period) {
@@ -1130,6 +1209,7 @@ void ptm_ref_rx_clear(void *handle, int counter, int64_t cycle) {
     rx->events[i].cleared = cycle;
     if (i == PTM_REF_RX_NAK_SCHED || i == PTM_REF_RX_NAK_RETRY) {
       rx->nak_wire = 0;
+      rx->nak_withdrawn = 0;
       rx->nak_allowance = 0;
     }
   }
@@ -1141,6 +1221,7 @@ void ptm_ref_rx_clear(void *handle, int counter, int64_t cycle) {
 int64_t ptm_ref_rx_expected(void *handle, int which, int64_t read_cycle, int bound) {
   ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
   if (which < 0 || which >= PTM_REF_RX_NUM) return -1;
+  rx_settle(rx, read_cycle);
   const ptm_ref_events_t *log = &rx->events[which];
   if (bound == 2) return rx_between(log, read_cycle - PTM_REF_COUNT_LAG + 1, read_cycle, 1);
   if (bound) return rx_between(log, log->cleared - PTM_REF_COUNT_LAG, read_cycle, 1);
@@ -1153,6 +1234,7 @@ int64_t ptm_ref_rx_nak(void *handle, int which) {
     case PTM_REF_NAK_WIRE: return rx->nak_wire + rx->nak_shown;
     case PTM_REF_NAK_ALLOWANCE: return rx->nak_allowance;
     case PTM_REF_NAK_LAST_EVENT: return rx->nak_last_event;
+    case PTM_REF_NAK_WITHDRAWN: return rx->nak_withdrawn;
     default: return -1;
   }
 }

@@ -43,6 +43,7 @@ enum ptm_ref_rx_e {
 #define PTM_REF_NAK_WIRE 0
 #define PTM_REF_NAK_ALLOWANCE 1
 #define PTM_REF_NAK_LAST_EVENT 2
+#define PTM_REF_NAK_WITHDRAWN 3
 
 /* Figures for ptm_ref_stat */
 enum ptm_ref_stat_e {
@@ -106,7 +107,7 @@ int ptm_ref_rx_counter(int which);
 void ptm_ref_rx_reset(void *ref, int64_t cycle);
 void ptm_ref_rx_state(void *ref, int state, int64_t cycle);
 int ptm_ref_rx_arrived(void *ref, const ptm_ref_word_t *flit, int64_t cycle);
-void ptm_ref_rx_nak_flit(void *ref, int done, int64_t cycle);
+void ptm_ref_rx_nak_flit(void *ref, int done, int64_t cycle, int unloaded);
 void ptm_ref_rx_nak_retry(void *ref, int period);
 void ptm_ref_rx_clear(void *ref, int counter, int64_t cycle);
 int64_t ptm_ref_rx_expected(void *ref, int which, int64_t read_cycle, int bound);

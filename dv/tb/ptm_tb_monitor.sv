@@ -112,7 +112,7 @@ module ptm_tb_monitor
     wire_dlp[SIDE].push_back({flit[HDR_DLP_FLAG_BIT], flit[8*DLP_BYTE+:32]});
     if (flit[HDR_NAK_BIT]) begin
       nak_start[SIDE].push_back(start_cycle);
-      ptm_ref_rx_nak_flit(model[FAR], 1, cycle);
+      ptm_ref_rx_nak_flit(model[FAR], 1, cycle, 0);
     end
     if (result == WIRE_NOP) begin
       nop_start[SIDE] = start_cycle;
@@ -296,7 +296,9 @@ module ptm_tb_monitor
         // load the same beat 0. That load happened at the edge before valid first showed.
         start_valid = 1'b1;
         start_cycle = shown_since > reset_seen ? shown_since : cycle;
-        if (rdi_lp_data[HDR_NAK_BIT]) ptm_ref_rx_nak_flit(model[FAR], 0, start_cycle);
+        if (rdi_lp_data[HDR_NAK_BIT])
+          ptm_ref_rx_nak_flit(model[FAR], 0, start_cycle,
+                              int'(unloaded_since >= 0 && unloaded_since <= start_cycle - 5));
       end
       if (rdi_lp_valid && out_beat_one && !beat1_seen) begin
         beat1_seen  = 1'b1;

@@ -60,7 +60,7 @@ package ptm_tb_pkg;
   import "DPI-C" function int ptm_ref_rx_arrived(input chandle handle, input flit_t flit,
                                                 input longint cycle);
   import "DPI-C" function void ptm_ref_rx_nak_flit(input chandle handle, input int done,
-                                                  input longint cycle);
+                                                  input longint cycle, input int unloaded);
   import "DPI-C" function void ptm_ref_rx_nak_retry(input chandle handle, input int period);
   import "DPI-C" function void ptm_ref_rx_clear(input chandle handle, input int counter,
                                                input longint cycle);
@@ -104,11 +104,12 @@ package ptm_tb_pkg;
   localparam int LATENCY_BINS = 8;
 
   // receive decisions, as numbered in ptm_ref.h
-  localparam int RX_DECISIONS = 10;
+  localparam int RX_DECISIONS = 11;
   localparam int RX_NAK_RETRY = 10;
   localparam int NAK_WIRE = 0;
   localparam int NAK_ALLOWANCE = 1;
   localparam int NAK_LAST_EVENT = 2;
+  localparam int NAK_WITHDRAWN = 3;
 
   localparam int WIRE_NEW = 0;
   localparam int WIRE_REPLAY_START = 1;

@@ -500,7 +500,10 @@ module ptm_tb_top
   endtask
 
   // Every requested Nak leaves in a flit, except one withdrawn when its episode closed first or
-  // cut off when the link state entered Reset. The model counts how many of those may exist.
+  // discarded when the link state entered Reset. The model counts those it can tell from the
+  // ports, and the ones it cannot because a loaded transmit path hid the flit's start edge. There
+  // the specification still bounds the start edge by the request and the commit point, which
+  // bounds the retry edge and leaves the allowance below.
   task automatic check_nak_flits(input int side);
     chandle rx = model[1-side];
     int unsigned scheduled;
@@ -511,6 +514,7 @@ module ptm_tb_top
     bit quiet;
     longint requested;
     longint sent;
+    longint withdrawn;
     longint allowance;
     for (int attempt = 0; attempt < 16 && !quiet; attempt++) begin
       read_counter(side, CNT_RX_NAK_SCHED, scheduled);
@@ -529,13 +533,15 @@ module ptm_tb_top
     end
     requested = longint'(scheduled) + longint'(retried);
     sent = ptm_ref_rx_nak(rx, NAK_WIRE);
+    withdrawn = ptm_ref_rx_nak(rx, NAK_WITHDRAWN);
     allowance = ptm_ref_rx_nak(rx, NAK_ALLOWANCE);
-    $display("%s: %0d Nak flits on RDI, %0d Naks scheduled and %0d retried, %0d may be %s",
-             side_name(side), sent, scheduled, retried, allowance, "withdrawn or cut off");
-    if (sent > requested || sent < requested - allowance)
-      tb_error($sformatf("%s: %0d Nak flits left on RDI, CNT_RX_NAK_SCHED %0d + %s %0d, %s %0d",
+    $display("%s: %0d Nak flits on RDI, %0d Naks scheduled and %0d retried, %0d %s, %0d more may be",
+             side_name(side), sent, scheduled, retried, withdrawn, "withdrawn or discarded",
+             allowance);
+    if (sent > requested - withdrawn || sent < requested - withdrawn - allowance)
+      tb_error($sformatf("%s: %0d Nak flits left on RDI, CNT_RX_NAK_SCHED %0d + %s %0d, %s %0d %s %0d",
                          side_name(side), sent, scheduled, "CNT_RX_NAK_RETRY", retried,
-                         "withdrawn or cut off at most", allowance));
+                         "withdrawn or discarded", withdrawn, "and at most", allowance));
   endtask
 
   // ERR_LOG against the log model, read again while an entry that may come first is within the
