@@ -92,8 +92,8 @@ Weaknesses
   them exactly. ACK_SEQ must never step back and must stay within 64 behind and 4 ahead of
   the flits delivered.
 * The reference model judges every flit at each adapter's RDI input, and at
-  the end of every top-level test the ten receive-decision counters, from
-  ``CNT_RX_FLIT_GOOD`` to ``CNT_RX_NAK_SCHED``, must equal its counts. Counter
+  the end of every top-level test the eleven receive-decision counters, from
+  ``CNT_RX_FLIT_GOOD`` to ``CNT_RX_NAK_RETRY``, must equal its counts. Counter
   writes and ``rst_n`` restart the counts, so tests that clear counters are
   checked from the clear on. The specification does not say whether a flit
   whose beat 1 is taken just before the link state enters Reset is still
@@ -101,17 +101,18 @@ Weaknesses
   within 7 cycles of that point (the RDI-to-FDI latency limit of 6 cycles
   plus one), and the counters are then checked against a range. The design
   drops such flits uncounted, as ``link_toggle`` at seed 1 shows.
-* Nak retries are not predicted outside ``timers`` and ``timers_zero``. We check only that the Nak flits leaving RDI
-  transmit are no more than ``CNT_RX_NAK_SCHED`` plus ``CNT_RX_NAK_RETRY``,
-  and fewer only by requests the model counts as possibly withdrawn or cut
-  off. Those are a request still open when its Nak episode closed, which the
-  specification lets the adapter send or withdraw, a Nak flit showing on RDI
-  when the link state entered Reset, and one retry for every ``NAK_RETRY``
-  minus 8 cycles since the episode's last Nak started. The specification
-  now gives the retry timing on an unloaded transmit path, a withdrawn
-  request and the discard of a Nak flit at Reset, but this check and its
-  allowances have not been tightened to it yet. A test that clears only one of
-  the two counters would break this check, and none does.
+* Nak retries are predicted from the ports. The model starts the retry timer
+  at the start edge of each Nak flit, which is its commit point minus three
+  while the transmit path is unloaded, and checks ``CNT_RX_NAK_RETRY``
+  exactly there. On a loaded path the specification still bounds the start
+  edge by the request edge plus one and the commit point minus three, so a
+  retry whose window meets the close of its episode may or may not be made.
+  The counter is then checked against a range, and the Nak flits leaving RDI
+  against ``CNT_RX_NAK_SCHED`` plus ``CNT_RX_NAK_RETRY`` less the requests
+  withdrawn or discarded, with one allowance for each such open case. The
+  model hears of a close two edges ahead from the decision edge, and of a
+  Nak flit only when its beat 0 shows, so a request that meets a close is
+  settled when that flit shows or four edges after the close.
 * In ``crc_log`` the corrupted flit's SEQ byte happened to arrive intact on
   every seed run, so the log of a CRC-bad flit whose SEQ itself is corrupted
   is not exercised.
@@ -155,12 +156,6 @@ Weaknesses
   sees no Retrain request with ``NAK_RUN`` = 0 over 222 replays and 156
   Naks, and ``timers`` sees the class 8 fields of a Nak run whose last Nak
   retires nothing. Neither of the two points above is reached there.
-* The Nak retry timer starts at the start of the flit that carries the Nak,
-  not at its commit point, because RDI receive cannot see the RDI output
-  register. The port rule for ``NAK_RETRY`` therefore holds only while the
-  transmit path is unloaded. Under ``rdi_pl_trdy`` backpressure, or with a
-  backlog in the output buffer, the retried Nak can leave earlier after the
-  previous one than ``NAK_RETRY`` + 1 cycles.
   the bank in between. On a copy of the model whose read data is valid only
   in the cycle after a read, ``replay_backpressure_macro`` and
   ``replay_storm_macro`` fail at their first replay at seed 1. The first
@@ -175,21 +170,43 @@ Weaknesses
   ``rdi_pl_trdy`` is held low. The top-level ``backpressure`` test sees no
   replay at seed 1. A replay that waits for a credit is reached in the random
   retry unit tests, which drop credit at random.
-* ``ERR_LOG`` is not modelled in the reference model. Tests that read it
-  compare it with values worked out from the flits on the ports:
-  ``timers`` for classes 7 and 8 from both sources, ``timers_zero`` for
-  class 8 from both sources, ``nop_only_retrain``, ``crc_log`` and the
-  ``crc_*_byte`` tests for class 0, ``seq_gap`` and the ``bad_*`` tests for
-  their own class, the last ones only by the distance between the two
-  sequence fields. ``irq_classes``, ``lost_ack`` and ``nak_run_retrain`` do
-  not read it, and no test checks the lowest-class rule of a cycle with two
-  classes.
-* The specification says both that a Nak request still waiting when its
-  episode closes is withdrawn (section "Nak scheduling and Nak retry") and,
-  in the table of requests that meet, that a Nak may be sent or withdrawn
-  when its episode closes before it is sent. The first reading makes the
-  count of Nak flits exact, the second leaves one open per episode. The
-  scoreboard still allows either.
+* The reference model keeps the first-error log of each adapter from the
+  events at its ports, and ``check_log`` compares ``ERR_LOG`` with it in the
+  ``bad_*`` receive tests, ``irq_classes`` (every class it raises, the log
+  cleared before each), ``lost_ack``, ``nak_run_retrain``, ``crc_log``, the
+  ``crc_*_byte`` tests, ``seq_gap``, ``nop_only_retrain``, ``timers``,
+  ``timers_zero`` and ``log_same_cycle``. It does not read ``ERR_LOG`` at the
+  end of the random tests. The model cannot tell the cycle of every class
+  from the ports, and checks a set of values there:
+
+  - The specification gives no edge at which DLP receive raises classes 14,
+    16 and 17 or FDI transmit raises classes 18 and 19. The model places
+    them anywhere from the decision edge (or the edge of beat 1 on FDI) to
+    the end of the 16-cycle lag of the log.
+  - A replay timeout that waited for a loaded transmit path, or followed a
+    flit started two edges before, may have fired one edge earlier or in the
+    cycle a new flit started. ``log_ref`` may then be one lower.
+  - A Retrain request that fits both a Nak four edges earlier and an open
+    Nak episode may come from either run, because the model does not keep
+    the Nak-run count.
+  - An ACK_SEQ beyond the flits seen on RDI, but within the six flits that
+    may be started and not yet sent, may be valid or not. The model then
+    gives up ``acked`` until the next link Reset.
+
+  A transmit drop of class 10 is seen only once a commit point has passed
+  its accept edge. ``log_same_cycle`` builds classes 6 and 8 in one cycle
+  (a Nak for a retired flit with ``NAK_RUN`` 1) and checks that class 6 is
+  logged. Classes 0 to 4 and 5 or 6 of one flit never meet, because they
+  fire at edges B + 2 and B + 3 and flits arrive at least two edges apart.
+* The specification does not say whether a replay timer expiry that starts
+  nothing, because a replay is under way, raises ``ERR_REPLAY_TIMEOUT``. The
+  class table says "replay timer expiry" and the counter counts only
+  expiries that start a replay. The log model raises class 7 only for a
+  timeout replay it sees start, and no test reads the log after such an
+  expiry.
+* A Retrain request that meets the link leaving Active is dropped. The
+  specification does not say whether ``ERR_RETRAIN`` is still raised. The
+  log model sees only requests that show on ``rdi_lp_state_req``.
 * The specification does not say in which cycle the replay on the return to
   Active starts at the retry unit's interfaces. The unit testbench takes the
   first cycle in which the link state is Active, which the design matches.
