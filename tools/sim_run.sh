@@ -13,6 +13,7 @@ while [ $# -gt 0 ]; do
     --param) args+=(-G "$2"); shift 2 ;;
     --define) args+=(-D "$2"); shift 2 ;;
     --random-init) args+=(--two-state="random:$seed" --two-state-module "$2"); shift 2 ;;
+    --netlist) args+=(-nospecify); shift ;;
     *) args+=("$1"); shift ;;
   esac
 done

@@ -16,6 +16,6 @@ libs+=(--lib "$lib_dir/fakeram7_64x256.lib")
 grep -v '^rtl/asap7/' rtl/ptm_adapter.f >"$out/files.f"
 
 gatesyn --top ptm_adapter "${libs[@]}" --threads "$(nproc)" --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' \
-  --sdc syn/constraints.sdc --same-polarity -D PTM_SRAM_MACRO -o "$out/ptm_adapter.v" -f "$out/files.f" \
+  --sdc syn/constraints.sdc --same-polarity --stages "$out/stages" -D PTM_SRAM_MACRO -o "$out/ptm_adapter.v" -f "$out/files.f" \
   >"$out/synth.log" 2>&1 || { tail -n 40 "$out/synth.log"; exit 1; }
 grep -E "FLOW-04[01]" "$out/synth.log"
