@@ -45,9 +45,14 @@ module ptm_tb_top
   logic irq[2];
 
   for (genvar side = 0; side < 2; side++) begin : g_side
+`ifdef PTM_NETLIST
+    // the synthesized netlist is built at DLLP_W 16 and has no parameters
+    ptm_adapter u_adapter (
+`else
     ptm_adapter #(
         .DLLP_W(DLLP_W)
     ) u_adapter (
+`endif
         .clk              (clk),
         .rst_n            (rst_n[side]),
         .fdi_lp_valid     (fdi_lp_valid[side]),
