@@ -17,7 +17,7 @@ REF_LIB := $(BUILD)/ptm_ref.so
 REF_SRC := $(wildcard dv/model/*.c)
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
-.PHONY: all lint test elab coverage model formal synth mutants clean
+.PHONY: all lint test elab coverage model formal synth pnr equiv gls mutants clean
 
 all: lint test elab
 
@@ -55,6 +55,20 @@ formal:
 
 synth:
 	$(SYNTH_RUN) $(BUILD)/synth
+
+# layout of the synthesized netlist to GDS at both corners, then its figures (outside CI)
+pnr: synth
+	$(PNR_SEED_RESULTS)
+	$(PNR_FLOW) finish
+	syn/pnr_report.py $(PNR_LOGS) $(PNR_REPORTS)
+
+# the routed netlist of the last make pnr proved equal to the RTL (outside CI)
+equiv:
+	$(EQ_RUN) $(PNR_RESULTS)/6_final.v $(BUILD)/synth/stages $(BUILD)/equiv
+
+# gate-level runs of the synthesized netlist from X (outside CI)
+gls: synth $(REF_LIB)
+	REF_LIB=$(REF_LIB) dv/gls/run.sh
 
 mutants: $(REF_LIB)
 	REF_LIB=$(REF_LIB) dv/mutants/run.sh

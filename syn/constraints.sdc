@@ -13,6 +13,11 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-# The reset is distributed without buffering before placement, so it gets half a cycle.
+# The reset gets half a cycle, because it reaches every register.
 set_input_delay -max [expr {$clock_period / 2}] -clock clk [get_ports rst_n]
 set_input_delay -min $io_min -clock clk [get_ports rst_n]
+
+# Exception: before placement the reset is one unbuffered net to all 25,000 registers, so
+# synthesis, the floorplan and placement time the data ports only. The layout flow lifts
+# this exception before the clock tree step (syn/time_reset.tcl), once the net is buffered.
+set_false_path -from [get_ports rst_n] -comment "reset unbuffered before placement"
