@@ -11,8 +11,11 @@ Failing tests
 No test in the top-level or unit lists fails at its listed seed, and
 ``dv/known_failing.list`` is empty.
 
-Sign-off steps not run
-----------------------
+Sign-off
+--------
+
+The sign-off steps below ran on the whole adapter in one piece at
+``DLLP_W`` 16. This table says what each one showed and what was left out.
 
 .. list-table::
    :header-rows: 1
@@ -21,20 +24,35 @@ Sign-off steps not run
    * - Step
      - State
    * - Place and route (``make pnr``)
-     - Not built. The layout of the full adapter, or of its units from one
-       configuration and SDC, has not been run, so no routed netlist, router
-       DRC count or slow- and fast-corner slack after routing exists. Only
-       ``make synth`` has timed the design, on synthesis's own layout
-       estimate.
+     - Ran and passed. Every net is routed with no router DRC violation, and
+       after extraction the worst setup slack is 108.9 ps at the slow
+       corner (WC) and 462.4 ps at the fast one (BC), the worst hold slack
+       26.6 ps and 1.8 ps. The worst setup path at both corners starts at
+       ``rst_n``. The layout has 241,097 standard cells, of which 132,723
+       are hold and repair buffers (see the weaknesses below). The hold
+       margin at the fast corner is thin: the same flow with the repairs'
+       default choice of buffers and without the hold cells missed hold
+       there by 0.9 ps on one path.
    * - Equivalence of the routed netlist to the RTL
-     - Not run, because no routed netlist exists.
+     - Ran and proved (``make equiv``). The macros are compared at their
+       pins, registers are matched freely rather than one to one, an x in
+       the RTL may match any value (the RTL has x only where a unique or
+       priority choice selects no arm), and the check covers no clock
+       crossing, of which the design has none.
    * - Gate-level simulation
-     - Not run. The synthesized netlist has not been simulated with a
-       top-level test, nor started from X to check that every control output
-       is known after reset.
-   * - Fast-corner timing
-     - ``make synth`` reports the slow corner only. Hold at the fast corner
-       needs the layout.
+     - Ran on the synthesized netlist (``make gls``), from X with the cell
+       models and with timing checks off. Started from X and reset for three
+       cycles, every control output was known in each of the 200 cycles
+       checked after ``rst_n`` rose, through link-up and flits leaving on
+       RDI. ``replay_storm_macro`` passed on two netlist copies. The bound
+       checkers were left out, because they bind into units that the flat
+       netlist lacks. Not run: the routed netlist, any other test, the
+       netlist at ``DLLP_W`` 32, and simulation with back-annotated delays.
+   * - Physical verification beyond the router
+     - Not run: the flow's KLayout DRC on the merged GDS and its LVS. The
+       flow's static IR-drop analysis did run inside ``make pnr`` and shows
+       a worst drop of 2.0 mV on VDD and 2.2 mV on VSS at the slow corner,
+       which the report reader does not check.
 
 Missed targets
 --------------
@@ -54,6 +72,21 @@ Weaknesses
 Design
 ~~~~~~
 
+* Hold repair more than doubles the layout's cell count. Each of the 2,122
+  data input bits has a minimum delay of 50 ps against a clock tree whose
+  latency is 296 to 490 ps at the slow corner, so the registers behind the
+  input ports need up to 500 ps of padding. The 60 ps clock uncertainty and
+  the tree's skew, which also apply to hold, leave many short
+  register-to-register paths short of hold too. The router adds 132,723
+  buffers for this, and the core was grown to 30% utilization to give them
+  room, because at 45% global routing failed. Input delays referenced to
+  the clock as it reaches the registers would remove most of this, and the
+  integrator decides the port budgets.
+* The reset is one unbuffered net to all 25,057 registers until placement
+  buffers it, so synthesis and the layout time the data ports alone until
+  the clock tree step, and the reset's half cycle from there on. ``make
+  synth``'s figure therefore leaves the reset out, and the worst setup path
+  after routing is the reset's.
 * The plan's area budget of roughly 60,000 cells is exceeded. ``make synth``
   gives about 103,000 cells, a quarter of them registers. Most of the excess
   is the RDI transmit output buffer of four whole flits (8,192 flops with

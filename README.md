@@ -65,7 +65,13 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | Replay ordering at 4 entries and 3-bit sequences | proved | proved unbounded (abc pdr) | `make formal` |
 | Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 387,323 states, 95 s and 90 s | `make model` |
 | Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
-| Full adapter at the ASAP7 slow corner | 2.78 ns | 103,261 cells (25,057 registers, 8 macros), met with 40 ps to spare by synthesis's layout estimate | `make synth` |
+| Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 103,798 cells (25,057 registers, 8 macros), the data ports met with 110 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
+| Layout of the whole adapter: cells and area | none set for the layout | 241,097 standard cells, 132,723 of them hold and repair buffers (tap and fill cells not counted), and 8 macros, 40,210 µm² of cells in a 93,267 µm² core, 43.1% utilization | `make pnr` |
+| Layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 108.9 ps, BC 462.4 ps | `make pnr` |
+| Layout: worst hold slack after routing | no negative slack | WC 26.6 ps, BC 1.8 ps | `make pnr` |
+| Layout: routing | every net routed, no router DRC violation | every net routed, 0 DRC violations | `make pnr` |
+| Routed netlist against the RTL, the macros compared at their pins | proved equal | proved equal (the checker's exit 0) | `make equiv` |
+| Synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one top-level test passes | every control output known in the 200 cycles checked; `replay_storm_macro` passes, goodput 94.2% and 95.5% | `make gls` |
 
 ## Running
 
@@ -77,6 +83,9 @@ make coverage  # line and branch coverage in Verilator
 make formal    # replay-ordering proof
 make model     # the two Murphi protocol models (outside CI)
 make synth     # full-design synthesis at the slow corner (outside CI)
+make pnr       # layout of the whole adapter, timed at both corners (outside CI)
+make equiv     # the routed netlist of the last make pnr against the RTL (outside CI)
+make gls       # gate-level runs of the synthesized netlist (outside CI)
 make mutants   # planted one-line faults against their tests
 make test TEST=replay_storm SEED=3 BER=1e-3 RTT=100
 ```
@@ -85,6 +94,18 @@ make test TEST=replay_storm SEED=3 BER=1e-3 RTT=100
 A single run (`TEST=`) prints the measurements, every replay and the counters
 read back over APB. CI runs `.ci/run`, which installs the Debian packages the
 build uses and calls `make lint test elab coverage formal mutants`.
+
+`make pnr`, `make equiv` and `make gls` run outside CI. `make pnr`
+synthesizes the design and lays out the whole adapter in one piece, not unit
+by unit, in the stock OpenROAD-flow-scripts flow for asap7, from
+`syn/config.mk` and `syn/constraints.sdc`. It closes with
+`syn/pnr_report.py`, which prints the figures above from the flow's reports
+and fails on a missing report, an unreadable line or a missed figure. The
+equivalence check is a target of its own and takes the routed netlist that
+the last `make pnr` left. `make gls` runs the synthesized netlist from X
+with the platform's cell models and the project's macro model, leaving out
+the bound checkers because they bind into units that the flat netlist lacks.
+The flow takes about ten minutes on six cores, the equivalence check two.
 
 The simulator, synthesis, the router and the equivalence checker are reached
 only through `tools/`, whose `README.rst` lists the tools, their versions and
@@ -95,10 +116,10 @@ the step each one runs.
 | Folder | Contents |
 |---|---|
 | `rtl/` | package, interfaces, units, library blocks, bound checkers, file lists |
-| `dv/` | C reference model, looped testbench, unit testbenches, test lists, coverage and mutant scripts |
+| `dv/` | C reference model, looped testbench, unit testbenches, gate-level reset bench, test lists, coverage, mutant and gate-level scripts |
 | `formal/` | replay-ordering proof of the retry unit |
 | `model/` | Murphi models of the link protocol and the transmit pipeline |
 | `doc/` | specification, architecture, design review, test plan, known issues |
 | `sw/` | C register header |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, layout settings and hooks, layout report reader |
 | `tools/` | tool adapters and their notes |
