@@ -41,6 +41,10 @@ conformance.
   receive holds feed a `fdi_pl_dllp` serializer with no gap between DLLPs.
   Both sides use a 32-row classification table, with rows 0 to 15 for DLLPs
   and rows 16 to 31 for Optimized_Update_FCs.
+- Ack delay, Nak retry, replay timeout and DLLP refresh periods and the
+  Nak-run threshold in registers, each with a rule exact to the clock edge at
+  the ports. A value of 0 turns a timer or the Retrain request off, and 0
+  for the ack delay sends an owed ack without waiting.
 - Flit_Marker handling in standard and latency-optimized modes. Every bad
   input from either side has a defined action, a counter, a sticky error bit
   and an entry in the first-error log, and none of them hangs the link.
@@ -57,13 +61,14 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Throughput, error-free, RTT 100, a DLLP offered every flit | at least 0.98 flits per two cycles each way | 1.0000 each way at `DLLP_W` 16 and 32, no DLLP dropped | `make test TEST=throughput`, `TEST=throughput_w32` |
-| Goodput at a flit error rate of 1e-3, RTT 100 | at least 85% of the error-free figure | 94.7% and 95.0% (seed 3), nothing lost, duplicated or reordered | `make test TEST=replay_storm SEED=3 BER=1e-3 RTT=100` |
+| Goodput at a flit error rate of 1e-3, RTT 100 | at least 85% of the error-free figure | 95.0% A to B and 94.7% B to A (seed 3), nothing lost, duplicated or reordered | `make test TEST=replay_storm SEED=3 BER=1e-3 RTT=100` |
 | FDI-to-RDI latency per beat, no replay | at most 6 cycles | 4 back to back, 5 after idle with an ack owed | `make test TEST=latency` |
 | RDI-to-FDI latency per beat, no replay | at most 6 cycles | 4 | `make test TEST=latency` |
-| Update_FC accepted with no older DLLP waiting | on the wire within two flits | within two flits, also under `rdi_pl_trdy` backpressure | `make test TEST=throughput`, `TEST=fc_backpressure` |
-| Line and branch coverage of `rtl/core` and `rtl/lib` | 90% each | 99.9% lines, 98.6% branches | `make coverage` |
+| Accepted Update_FC on the wire | within two flits | `DLLP_W` 16: none of 8,060 took more than two flits, at most 2. `DLLP_W` 32: 18 of 8,061 took a third flit, at most 3, so the target is missed there (see the known issues) | `make test TEST=throughput`, `TEST=throughput_w32` |
+| Line and branch coverage of `rtl/core` and `rtl/lib` | 90% each | 99.9% lines, 98.9% branches | `make coverage` |
+| Cover points of the test plan | every row hit by the tests it names | 91 rows, 89 cover points, all hit; 98 cover properties in all, all hit | `make coverage` |
 | Replay ordering at 4 entries and 3-bit sequences | proved | proved unbounded (abc pdr) | `make formal` |
-| Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 387,323 states, 95 s and 90 s | `make model` |
+| Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 387,323 states, 128 s and 108 s | `make model` |
 | Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
 | Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 103,798 cells (25,057 registers, 8 macros), the data ports met with 110 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
 | Layout of the whole adapter: cells and area | none set for the layout | 241,097 standard cells, 132,723 of them hold and repair buffers (tap and fill cells not counted), and 8 macros, 40,210 µm² of cells in a 93,267 µm² core, 43.1% utilization | `make pnr` |
