@@ -25,14 +25,14 @@ The sign-off steps below ran on the whole adapter in one piece at
      - State
    * - Place and route (``make pnr``)
      - Ran and passed. Every net is routed with no router DRC violation, and
-       after extraction the worst setup slack is 108.9 ps at the slow
-       corner (WC) and 462.4 ps at the fast one (BC), the worst hold slack
-       26.6 ps and 1.8 ps. The worst setup path at both corners starts at
-       ``rst_n``. The layout has 241,097 standard cells, of which 132,723
-       are hold and repair buffers (see the weaknesses below). The hold
-       margin at the fast corner is thin: the same flow with the repairs'
-       default choice of buffers and without the hold cells missed hold
-       there by 0.9 ps on one path.
+       after extraction the worst setup slack is 182.3 ps at the slow
+       corner (WC) and 501.9 ps at the fast one (BC), the worst hold slack
+       55.7 ps and 1.4 ps. The worst setup path at both corners starts at
+       ``rst_n``. The layout has 218,039 standard cells, of which 101,938
+       are hold buffers and 11,857 other repair buffers (see the weaknesses
+       below). The hold margin at the fast corner is thin: an earlier run of
+       the flow with the repairs' default choice of buffers and without the
+       hold cells missed hold there by 0.9 ps on one path.
    * - Equivalence of the routed netlist to the RTL
      - Ran and proved (``make equiv``). The macros are compared at their
        pins, registers are matched freely rather than one to one, an x in
@@ -44,14 +44,15 @@ The sign-off steps below ran on the whole adapter in one piece at
        models and with timing checks off. Started from X and reset for three
        cycles, every control output was known in each of the 200 cycles
        checked after ``rst_n`` rose, through link-up and flits leaving on
-       RDI. ``replay_storm_macro`` passed on two netlist copies. The bound
+       RDI. ``replay_storm_macro`` passed on two netlist copies, with goodput
+       of 95.5% and 94.2%. The bound
        checkers were left out, because they bind into units that the flat
        netlist lacks. Not run: the routed netlist, any other test, the
        netlist at ``DLLP_W`` 32, and simulation with back-annotated delays.
    * - Physical verification beyond the router
      - Not run: the flow's KLayout DRC on the merged GDS and its LVS. The
        flow's static IR-drop analysis did run inside ``make pnr`` and shows
-       a worst drop of 2.0 mV on VDD and 2.2 mV on VSS at the slow corner,
+       a worst drop of 1.9 mV on VDD and 2.0 mV on VSS at the slow corner,
        which the report reader does not check.
 
 Missed targets
@@ -77,12 +78,12 @@ Design
   latency is 296 to 490 ps at the slow corner, so the registers behind the
   input ports need up to 500 ps of padding. The 60 ps clock uncertainty and
   the tree's skew, which also apply to hold, leave many short
-  register-to-register paths short of hold too. The router adds 132,723
-  buffers for this, and the core was grown to 30% utilization to give them
+  register-to-register paths short of hold too. The layout adds 101,938
+  hold buffers for this, and the core was grown to 30% utilization to give them
   room, because at 45% global routing failed. Input delays referenced to
   the clock as it reaches the registers would remove most of this, and the
   integrator decides the port budgets.
-* The reset is one unbuffered net to all 25,057 registers until placement
+* The reset is one unbuffered net to all 25,058 registers until placement
   buffers it, so synthesis and the layout time the data ports alone until
   the clock tree step, and the reset's half cycle from there on. ``make
   synth``'s figure therefore leaves the reset out, and the worst setup path

@@ -70,13 +70,13 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | Replay ordering at 4 entries and 3-bit sequences | proved | proved unbounded (abc pdr) | `make formal` |
 | Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 387,323 states, 128 s and 108 s | `make model` |
 | Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
-| Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 103,798 cells (25,057 registers, 8 macros), the data ports met with 110 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
-| Layout of the whole adapter: cells and area | none set for the layout | 241,097 standard cells, 132,723 of them hold and repair buffers (tap and fill cells not counted), and 8 macros, 40,210 µm² of cells in a 93,267 µm² core, 43.1% utilization | `make pnr` |
-| Layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 108.9 ps, BC 462.4 ps | `make pnr` |
-| Layout: worst hold slack after routing | no negative slack | WC 26.6 ps, BC 1.8 ps | `make pnr` |
+| Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 103,803 cells (25,058 registers, 8 macros), the data ports met with 189 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
+| Layout of the whole adapter: cells and area | none set for the layout | 218,039 standard cells, 101,938 of them hold buffers and 11,857 other repair buffers (tap and fill cells not counted), and 8 macros, 38,187 µm² of cells in a 93,267 µm² core, 40.9% utilization | `make pnr` |
+| Layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 182.3 ps, BC 501.9 ps | `make pnr` |
+| Layout: worst hold slack after routing | no negative slack | WC 55.7 ps, BC 1.4 ps | `make pnr` |
 | Layout: routing | every net routed, no router DRC violation | every net routed, 0 DRC violations | `make pnr` |
 | Routed netlist against the RTL, the macros compared at their pins | proved equal | proved equal (the checker's exit 0) | `make equiv` |
-| Synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one top-level test passes | every control output known in the 200 cycles checked; `replay_storm_macro` passes, goodput 94.2% and 95.5% | `make gls` |
+| Synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one top-level test passes | every control output known in the 200 cycles checked; `replay_storm_macro` passes, goodput 95.5% A to B and 94.2% B to A | `make gls` |
 
 ## Running
 
@@ -110,7 +110,7 @@ equivalence check is a target of its own and takes the routed netlist that
 the last `make pnr` left. `make gls` runs the synthesized netlist from X
 with the platform's cell models and the project's macro model, leaving out
 the bound checkers because they bind into units that the flat netlist lacks.
-The flow takes about ten minutes on six cores, the equivalence check two.
+The flow took about six minutes on eight cores here, the equivalence check two and the gate-level runs four.
 
 The simulator, synthesis, the router and the equivalence checker are reached
 only through `tools/`, whose `README.rst` lists the tools, their versions and
