@@ -24,6 +24,19 @@ conformance.
                  error log, irq, link-state sequencing (rdi_pl_state_sts / rdi_lp_state_req)
 ```
 
+## Release
+
+This is release 1.0. Every feature of the requirements is built, wired into
+`ptm_adapter` and tested at the top level against the reference model, and
+no known data corruption or hang stands. Its sign-off passed: the whole
+adapter is laid out at both corners with no negative slack and no router DRC
+violation (`make pnr`), the routed netlist is proved equal to the RTL
+(`make equiv`), and the synthesized netlist passes the gate-level runs
+(`make gls`). One target is missed: at `DLLP_W` 32 a few accepted
+Update_FCs take a third flit while another DLLP is already waiting. That,
+the layout's hold buffers and the other open points are listed in
+`doc/known_issues.rst`.
+
 ## Features
 
 - Flat FDI, RDI and APB ports, one clock and one synchronous reset, and a
