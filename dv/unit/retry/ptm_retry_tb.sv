@@ -1117,6 +1117,16 @@ module ptm_retry_tb;
     repeat (count) @(posedge clk);
   endtask
 
+  // one new flit whose beat 1 is held back, so that only its beat 0 waits in ingress
+  task automatic hold_new_beat0();
+    hold_beat1 = 1'b1;
+    traffic_on = 1'b1;
+    wait_cycles(3);
+    traffic_on = 1'b0;
+    wait_cycles(3);
+    if (ingress_q.size() != 1) fail("beat 0 not held");
+  endtask
+
   task automatic link_up();
     link_state <= LINK_RESET;
     wait_cycles(4);
@@ -1422,12 +1432,7 @@ module ptm_retry_tb;
     @(posedge clk);
     for (int held = 0; held < 2; held++) begin
       if (held != 0) begin
-        hold_beat1 = 1'b1;
-        traffic_on = 1'b1;
-        wait_cycles(3);
-        traffic_on = 1'b0;
-        wait_cycles(3);
-        if (ingress_q.size() != 1) fail("beat 0 not held");
+        hold_new_beat0();
       end
 
       // ack owed for ACK_DELAY cycles
@@ -1611,12 +1616,7 @@ module ptm_retry_tb;
 
         // variant 1: beat 0 of a new flit held; 3: no credit for three cycles from the due cycle
         if (variant == 1) begin
-          hold_beat1 = 1'b1;
-          traffic_on = 1'b1;
-          wait_cycles(3);
-          traffic_on = 1'b0;
-          wait_cycles(3);
-          if (ingress_q.size() != 1) fail("beat 0 not held");
+          hold_new_beat0();
         end
         wait_cycles(2);
         next_negedge();
