@@ -1791,3 +1791,657 @@ Active, rdi_pl_trdy high unless said otherwise):
        insertion and the commit point`_.
    * - DLLPs at full rate
      - A DLLP every flit at ``DLLP_W`` 16 and 32 with no drop on either side.
+
+
+Two-stack arbiter
+-----------------
+
+The stack arbiter, ``ptm_stack_arb``, lets two protocol stacks (stack 0 and
+stack 1) share one adapter. It sits on FDI. Each stack sees an FDI with the
+same signals and rules as the adapter's own, and the arbiter drives the
+adapter's FDI as a single protocol layer would. It interleaves the stacks'
+flits a whole flit at a time under a weighted round robin, marks each flit
+with its stack, merges the two DLLP streams onto the adapter's
+``fdi_lp_dllp``, and on receive hands every flit and DLLP to the stack it
+belongs to. Each stack has its own virtual link state, which the two ends
+agree on through message flits that travel in the adapter's reliable flit
+stream. One stack can therefore be reset or disabled while the other runs
+on. Both ends of a link have an arbiter. The adapter is not changed.
+
+Clock, reset and parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter runs on the adapter's clock, ``clk``, and shares the adapter's
+synchronous active-low reset, ``rst_n``. The integration must reset the
+arbiter and its adapter together. The reset of one end then takes the link,
+and with it both stacks at both ends, to Reset, exactly as an adapter reset
+does on its own. No other reset exists, and the arbiter never has to rejoin
+an adapter that holds part of one of its flits.
+
+While ``rst_n`` is low, ``s0_pl_trdy``, ``s1_pl_trdy`` and ``pready`` are
+low in the same cycle, and beats on ``s0_lp_dllp``, ``s1_lp_dllp``,
+``ad_pl_data`` and ``ad_pl_dllp`` are ignored. From the first clock edge that
+samples ``rst_n`` low, ``ad_lp_valid``, ``ad_lp_dllp_valid``,
+``sN_pl_valid``, ``sN_pl_dllp_valid``, ``sN_pl_nio_req`` and ``irq`` are low
+and ``sN_pl_state_sts`` shows Reset. The first cycle after ``rst_n`` rises is
+an ordinary cycle, and an APB access whose access phase falls in it completes
+normally.
+
+The parameter ``DLLP_W`` (16, the default, or 32) must equal the adapter's.
+Both the stack-side and the adapter-side DLLP ports use it, and a DLLP takes
+32 / ``DLLP_W`` beats on each.
+
+Ports
+~~~~~
+
+``sN`` stands for ``s0`` and ``s1``. The stack-side ports have the adapter's
+FDI names without the ``fdi_`` prefix, and each behaves towards its stack as
+the adapter's port of that name does, except where this part says otherwise.
+The adapter-side ports connect to the adapter's FDI port of the same name
+(``ad_lp_valid`` to ``fdi_lp_valid`` and so on). Registered and from-flops
+outputs are as defined for the adapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 7 10 59
+
+   * - Port
+     - Dir
+     - Width
+     - Timing and meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - The adapter's clock and reset.
+   * - ``sN_lp_valid``
+     - in
+     - 1
+     - Sampled. Stack N offers a beat on ``sN_lp_data``.
+   * - ``sN_lp_data``
+     - in
+     - 1024
+     - Sampled. One beat of a transmit flit.
+   * - ``sN_pl_trdy``
+     - out
+     - 1
+     - From flops, low while ``rst_n`` is low. A beat transfers in every
+       cycle with ``sN_lp_valid`` and ``sN_pl_trdy`` high. High only while
+       ``sN_pl_state_sts`` shows Active.
+   * - ``sN_lp_dllp_valid``, ``sN_lp_dllp``, ``sN_lp_dllp_ofc``
+     - in
+     - 1, ``DLLP_W``, 1
+     - Sampled. A beat of a DLLP or Optimized_Update_FC from stack N, byte 0
+       first, no backpressure.
+   * - ``sN_pl_nio_req``
+     - out
+     - 1
+     - Registered. ``ad_pl_nio_req`` of the previous cycle while stack N's
+       virtual state is Active, else low.
+   * - ``sN_pl_valid``, ``sN_pl_data``
+     - out
+     - 1, 1024
+     - Registered. A delivered beat for stack N. No backpressure.
+   * - ``sN_pl_dllp_valid``, ``sN_pl_dllp``, ``sN_pl_dllp_ofc``
+     - out
+     - 1, ``DLLP_W``, 1
+     - Registered. A beat of a received DLLP for stack N.
+   * - ``sN_pl_state_sts``
+     - out
+     - 2
+     - From flops. Reset while stack N's virtual state is Reset, else the
+       adapter's state as ``ad_pl_state_sts`` showed it one cycle earlier.
+   * - ``ad_lp_valid``, ``ad_lp_data``
+     - out
+     - 1, 1024
+     - Registered (the output register). A beat to the adapter.
+   * - ``ad_pl_trdy``
+     - in
+     - 1
+     - Sampled. A beat transfers in every cycle with ``ad_lp_valid`` and
+       ``ad_pl_trdy`` high.
+   * - ``ad_lp_dllp_valid``, ``ad_lp_dllp``, ``ad_lp_dllp_ofc``
+     - out
+     - 1, ``DLLP_W``, 1
+     - Registered. A beat of a merged DLLP to the adapter.
+   * - ``ad_pl_nio_req``
+     - in
+     - 1
+     - Sampled. The adapter's NIO request.
+   * - ``ad_pl_valid``, ``ad_pl_data``
+     - in
+     - 1, 1024
+     - Sampled. A beat delivered by the adapter.
+   * - ``ad_pl_dllp_valid``, ``ad_pl_dllp``, ``ad_pl_dllp_ofc``
+     - in
+     - 1, ``DLLP_W``, 1
+     - Sampled. A beat of a DLLP forwarded by the adapter.
+   * - ``ad_pl_state_sts``
+     - in
+     - 2
+     - Sampled every cycle. The adapter's FDI state (``ptm_link_e``).
+   * - ``psel`` ... ``pslverr``
+     - 
+     - 
+     - APB, as on the adapter.
+   * - ``irq``
+     - out
+     - 1
+     - From flops. OR of ``ERR_STATUS & IRQ_EN``.
+
+Stack bits and message flits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the link, bits 7 and 6 of flit byte 0 belong to the arbiter. Bit 7 carries
+the stack number and bit 6 marks a message flit. The arbiter writes both on
+transmit, whatever the stack put there, and delivers every flit with both
+clear. A stack behind an arbiter keeps bit 5 of byte 0 and byte 1 for its
+own use. Every other byte passes through the arbiter unchanged in both
+directions.
+
+A beat 0 from stack N with bit 7 or bit 6 of byte 0 set is still sent, with
+the bits overwritten, and is counted in ``CNT_FLIT_BITS`` with class
+``ERR_FLIT_BITS``.
+
+A message flit is a whole flit made by the arbiter: byte 0 has bit 6 set and
+bit 7 the stack, byte 4 holds the code, and every other byte is zero. The
+codes are 0x01 for ACTIVE(N) and 0x02 for RESET(N). Message flits are never
+delivered to a stack.
+
+Transmit flits
+~~~~~~~~~~~~~~
+
+**Ingress.** Stack N's beats are counted beat 0, beat 1 from the first beat
+after its ``sN_pl_state_sts`` enters Active from Reset. Retrain keeps a
+partial flit and the count. ``sN_pl_trdy`` follows the room in a buffer of
+two flits, and a stack that offers a beat in every cycle sees it high in
+every cycle while the arbiter sends a flit every two cycles.
+
+**Output register and start edges.** ``ad_lp_valid`` and ``ad_lp_data`` come
+from the output register. Once ``ad_lp_valid`` is high it stays high with the
+beat unchanged until the beat transfers, or until the adapter's state enters
+Reset or LinkError (see below). A flit starts at a clock edge at which its
+beat 0 is loaded into the output register. A clock edge is a start edge when
+``ad_pl_state_sts`` showed Active in the cycle before it and the output
+register is then free for a new flit, that is, ``ad_lp_valid`` was low or
+the register held a beat 1 that transferred at that edge. Beat 1 of a flit is
+loaded at the edge at which its beat 0 transfers, so with ``ad_pl_trdy`` held
+high a new flit can start every two cycles with no gap between flits of
+different stacks.
+
+**Complete flits.** Stack N has a complete flit at an edge e when beat 0 of
+its oldest unsent flit was accepted on ``sN_lp_data`` at an edge before e,
+and beat 1 at an edge before e or at e itself.
+
+**Choice at a start edge.** At every start edge the arbiter starts, in this
+order of priority:
+
+1. a message flit that is owed, stack 0's before stack 1's;
+2. a data flit chosen by the weighted round robin below;
+3. nothing.
+
+**Weighted round robin.** The arbiter keeps the turn (a stack), the turn's
+limit (that stack's ``WEIGHT`` field, read when the turn began) and the
+number of flits started in the turn. At a start edge at which no message
+starts, with H the stack that holds the turn and O the other:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Condition
+     - Action
+   * - H has a complete flit and fewer than the limit have started in the
+       turn
+     - Start H's flit. The count goes up by one.
+   * - otherwise, O has a complete flit
+     - A turn for O begins with O's current weight as the limit. Start O's
+       flit with a count of one.
+   * - otherwise, H has a complete flit
+     - A new turn for H begins with H's current weight. Start H's flit with
+       a count of one.
+   * - neither has a complete flit
+     - Start nothing. The turn ends, so the next data flit begins a new
+       turn, for O if O then has a complete flit.
+
+After reset the turn belongs to stack 1 and has ended, so the first data flit
+goes to stack 0 if stack 0 has a complete flit. A message flit does not
+change the turn or the count. A weight written during traffic takes effect at
+the next turn.
+
+From this rule, a complete flit of stack N waits while at most the other
+stack's limit of flits (at most 15) of the other stack start, plus any
+message flits. With both stacks saturated and weights w0 and w1, stack 0
+gets w0 flits of every w0 + w1.
+
+**Latency.** With no contention and ``ad_pl_trdy`` high, a beat 0 accepted at
+edge e from a stack whose beat 1 is accepted at e + 1 starts at e + 1 and is
+on ``ad_lp_data`` in the following cycle, and its beat 1 follows in the next
+cycle. Each beat therefore takes one cycle through the arbiter, against the
+target of two.
+
+Transmit DLLPs
+~~~~~~~~~~~~~~
+
+**Deserializer.** Stack N's DLLP beats are collected as the adapter collects
+``fdi_lp_dllp``: 32 / ``DLLP_W`` beats, byte 0 first, any gap allowed and the
+partial DLLP kept. Beats are taken while ``sN_pl_state_sts`` shows Active or
+Retrain, counted from the stack's entry into Active, and a partial DLLP is
+dropped when the stack leaves Active for Reset or the adapter's state enters
+Reset or LinkError. A DLLP is accepted at the edge after the one that samples
+its last beat, and counted in ``CNT_DLLP_IN`` whatever happens to it next.
+In the cycle between, it is checked in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Check
+     - Action
+   * - ``sN_lp_dllp_ofc`` not the same on every beat
+     - Drop, ``CNT_DLLP_OFC_CHANGE``, class ``ERR_DLLP_OFC_CHANGE``.
+   * - all 32 bits zero, or an Optimized_Update_FC with bit 31 set
+     - Drop, ``CNT_DLLP_MALFORMED``, class ``ERR_DLLP_MALFORMED``.
+   * - no map row takes it (see the map table)
+     - Drop, ``CNT_DLLP_UNMAPPED``, class ``ERR_DLLP_UNMAPPED``.
+   * - otherwise
+     - Byte 0 is rewritten by the row, and the DLLP enters stack N's queue.
+
+**Queue.** Each stack has a queue of four DLLPs, each held with its
+Optimized_Update_FC flag and replace flag. At the accept edge, if the row
+that took the DLLP has its replace flag set, and the newest entry of the
+stack's queue has the same rewritten byte 0 and the same kind and is still in
+the queue after that edge, the new DLLP overwrites that entry in place
+(``CNT_DLLP_REPLACED``). Otherwise it joins the tail. A DLLP that finds the
+queue full after that edge is dropped (``CNT_DLLP_FULL``, class
+``ERR_DLLP_FULL``). Only the newest entry is ever replaced, because the
+adapter may hold an Update_FC and the Optimized_Update_FC of one type in one
+slot, and replacing an older entry would send the newer value ahead of a
+later DLLP for that slot.
+
+**Merge and serializer.** The serializer sends one DLLP at a time on
+``ad_lp_dllp`` in 32 / ``DLLP_W`` consecutive cycles, byte 0 first, with
+``ad_lp_dllp_ofc`` on every beat of an Optimized_Update_FC. It takes the
+head of a queue at the edge at which it loads the first beat. It can load at
+an edge when it is idle or its last beat leaves in the cycle before, so
+DLLPs follow each other with no gap. When both queues hold DLLPs it takes
+them in turn, starting with the stack whose DLLP it did not take last
+(stack 0 after reset). A DLLP accepted at an edge can be taken at the next
+edge at the earliest. Each DLLP taken is counted in ``CNT_DLLP_TX``.
+
+With the serializer idle, a DLLP whose last beat is sampled at edge e is on
+``ad_lp_dllp`` from the cycle after edge e + 2, so a DLLP takes two cycles
+plus its own beats through the arbiter. The merge runs at the adapter's full
+``fdi_lp_dllp`` rate, so two stacks that together offer at most one DLLP
+every 32 / ``DLLP_W`` cycles never fill a queue.
+
+The adapter then classifies, replaces and inserts the merged DLLPs as it
+always does. Its rule that an accepted Update_FC is on the wire within two
+flits applies at its own ports. At a stack's port the two to three cycles
+that the arbiter adds must be added.
+
+Receive
+~~~~~~~
+
+**Flits.** The adapter delivers a flit as two beats in consecutive cycles.
+The arbiter reads byte 0 of beat 0 and passes both beats to the stack it
+names, two cycles after each is on ``ad_pl_data``, with bits 7 and 6 of
+byte 0 cleared. It delivers a beat 0 only once beat 1 has arrived, so a
+stack never sees a lone beat 0. A beat 0 whose beat 1 does not follow in the
+next cycle is discarded and counted in ``CNT_RX_PARTIAL`` with class
+``ERR_RX_PARTIAL``. Because the arbiter shares the adapter's reset, this
+happens only if the adapter breaks its own rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Flit from the adapter
+     - Action
+   * - bit 6 clear, stack N's virtual state Active
+     - Deliver to stack N, ``CNT_FLIT_RX``.
+   * - bit 6 clear, stack N's virtual state Reset
+     - Drop, ``CNT_FLIT_RX_DROP``, class ``ERR_RX_DROP``.
+   * - bit 6 set, code ACTIVE or RESET
+     - Taken by the arbiter (``CNT_MSG_RX``), see virtual link states.
+   * - bit 6 set, other code
+     - Drop, ``CNT_MSG_BAD``, class ``ERR_MSG_BAD``.
+
+The virtual state that decides is the one in the cycle after beat 0 is on
+``ad_pl_data`` (as ``sN_pl_state_sts`` shows it, Reset or not). A message
+takes effect before the next flit is routed. A stack that sees Retrain still
+takes the flits that the adapter delivers then.
+
+**DLLPs.** DLLP beats on ``ad_pl_dllp`` are collected as on transmit. In the
+cycle after the last beat the DLLP is looked up in the map table and byte 0
+is restored. The outcome:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Action
+   * - no map row takes it
+     - Drop, ``CNT_RX_UNMAPPED``, class ``ERR_RX_UNMAPPED``.
+   * - the row's stack is in virtual state Reset
+     - Drop, ``CNT_RX_DLLP_DROP``, class ``ERR_RX_DROP``.
+   * - restored value all zero, or an Optimized_Update_FC with bit 31 set
+     - Drop, ``CNT_RX_DLLP_MALFORMED``, class ``ERR_RX_DLLP_MALFORMED``.
+   * - otherwise
+     - Sent on the stack's ``sN_pl_dllp`` from the next cycle, in
+       32 / ``DLLP_W`` consecutive cycles, ``CNT_RX_DLLP_FWD``.
+
+A forwarded DLLP's first beat is on ``sN_pl_dllp`` one cycle after the cycle
+of the lookup, that is, 32 / ``DLLP_W`` + 1 cycles after its first beat was
+on ``ad_pl_dllp``. The adapter forwards at most one DLLP every
+32 / ``DLLP_W`` cycles and each goes to one stack, so no queue is needed.
+When the adapter's state enters Reset or LinkError, partial DLLPs are dropped
+and DLLPs being sent to a stack are cut off, as the adapter does.
+
+**NIO requests.** ``ad_pl_nio_req`` is passed to every stack whose virtual
+state is Active. An NIO flit from either stack answers it.
+
+Virtual link states
+~~~~~~~~~~~~~~~~~~~
+
+Each stack has an enable bit in ``CTRL`` and a virtual link state, Reset or
+Active, that the two ends agree on through ACTIVE(N) and RESET(N) message
+flits. These ride the adapter's sequence numbers, acks and replay, so they
+arrive exactly once and in order with the stack's data flits. A message is
+sent at its start edge, and message flits start ahead of waiting data flits.
+A received message is taken when its beat 1 arrives.
+
+Each end keeps, per stack, whether it has sent ACTIVE(N) in the current
+session (``STATUS`` bits 9:8) and whether it holds the far end's ACTIVE(N)
+(bits 13:12). The stack is Active while both hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Action
+   * - The adapter is Active, the stack is enabled and in Reset, and it has
+       not sent ACTIVE(N)
+     - ACTIVE(N) is owed and sent once.
+   * - ACTIVE(N) received
+     - Held until a RESET(N) or the adapter's Reset. The stack goes Active
+       once it has also sent its own.
+   * - Enable cleared while Active
+     - RESET(N) is owed, and the stack goes to Reset at once, with the
+       flush described below.
+   * - RESET(N) received while Active
+     - The stack goes to Reset with the same flush. If it is still enabled,
+       it sends ACTIVE(N) again and waits for the far end.
+   * - Data flit or DLLP for a stack in Reset
+     - Dropped and counted. It belongs to an old session, or to one that
+       has not begun at this end.
+   * - A message that the state does not expect
+     - Dropped and counted in ``CNT_MSG_BAD``. It never hangs a stack.
+
+So a stack reset or disabled at one end takes the same stack to Reset at the
+far end within one flit round trip, and the other stack never sees a change.
+
+What stack N sees follows from its virtual state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Virtual state
+     - At stack N's ports
+   * - Reset
+     - ``sN_pl_state_sts`` shows Reset, ``sN_pl_trdy`` is low, DLLP beats
+       are ignored, nothing is delivered.
+   * - Active
+     - ``sN_pl_state_sts`` shows the adapter's state, so Retrain, LinkError
+       and the adapter's Reset show through. ``sN_pl_trdy`` may be high only
+       while the adapter is Active.
+
+**Leaving Active.** When stack N's virtual state leaves Active, every flit of
+N that has not started is flushed and counted in ``CNT_FLIT_FLUSH``, a
+partial flit too, and so are the DLLPs in N's queue and a partial DLLP
+(``CNT_DLLP_FLUSH``). A flit of N that has started completes, and a DLLP that
+the serializer has begun is sent whole. A delivery to N that has begun
+completes, and a forwarded DLLP that has begun is sent whole. The last data
+flit of N to start is one that started no later than the edge at which
+``sN_pl_state_sts`` leaves Active.
+
+**Adapter Reset.** When ``ad_pl_state_sts`` shows Reset or LinkError, both
+virtual states go to Reset and remembered messages are forgotten. Both
+ingress buffers, DLLP queues and deserializers are flushed with counts, and
+the output register and the DLLP serializer drop what they hold, because the
+adapter drops its own partial flit and DLLP. A data flit dropped from the
+output register is counted in its stack's ``CNT_FLIT_FLUSH``, and a message
+flit dropped there is sent again if it is still owed at the next Active. Beat and byte
+framing on every port restart at the next Active. ``ad_lp_valid`` and
+``ad_lp_dllp_valid`` are low from the cycle after the first cycle in which
+``ad_pl_state_sts`` shows Reset or LinkError.
+
+**Adapter Retrain.** Everything is kept. The output register holds its beat,
+DLLPs go on being merged and forwarded, and flits start again at the first
+start edge after Active returns.
+
+**Ordering of DLLPs and messages.** The adapter picks a DLLP into whichever
+flit leaves next, so a DLLP is not ordered with the message flits that
+change its stack's state. A DLLP that a stack sends just after its session
+begins can reach the far arbiter before the far end has taken the ACTIVE(N)
+that opened the session, and is then dropped as one for a stack in Reset. A
+DLLP sent just before a session ends can reach the far stack in the next
+session. The protocol layer's periodic Update_FC refresh covers both.
+
+Map table
+~~~~~~~~~
+
+DLLPs carry no stack field, and two stacks that both send Update_FC for VC 0
+would share one adapter slot, where one would replace the other. The map
+table rewrites byte 0 of each stack's DLLPs into codes of their own. It has
+8 rows, each with a valid bit, a stack, a kind (DLLP, or Optimized_Update_FC
+as flagged by ``ofc``), a replace flag, and a match, a mask and an XOR value
+on byte 0.
+
+* Transmit: among the valid rows of the DLLP's stack and kind, a row takes
+  the DLLP when (byte 0 AND mask) equals (match AND mask). The lowest such
+  row wins and byte 0 leaves as byte 0 XOR the row's XOR value.
+* Receive: among the valid rows of the DLLP's kind, a row takes it when
+  ((byte 0 XOR value) AND mask) equals (match AND mask). The lowest such
+  row names the stack, and byte 0 is restored as byte 0 XOR value.
+
+Bytes 1 to 3 are never changed. For example, rows that XOR stack 1's
+Update_FC codes with 0x04 send stack 1's VC 0 as VC 4, and an adapter
+classification row for VC 4 gives it its own slot, while stack 0's rows use
+an XOR value of 0.
+
+Software must program the tables so that every rewritten value maps back to
+its own row at the far end, with the same tables at both ends. If a
+rewritten value is taken at the far end by a row of the other stack or of
+no stack, the DLLP reaches the wrong stack with a wrong byte 0, or is
+dropped as unmapped. The arbiter does not check the tables against each
+other.
+
+A map row can be written only while every stack that it names, before and
+after the write, is in virtual state Reset at this end (a row whose valid bit
+is clear names no stack). Any other write to a map row is refused:
+``pslverr`` is high in its access phase, the row keeps its value, and class
+``ERR_MAP_REFUSED`` is raised. The state that decides is the one in the
+access-phase cycle. A DLLP is therefore never rewritten under one row and
+restored under another within a session.
+
+Registers
+~~~~~~~~~
+
+The APB slave follows the adapter's conventions: 12-bit byte address,
+``pready`` equal to ``rst_n``, write strobes, ``pslverr`` for an address
+outside the map or not word-aligned (a read returns 0, a write changes
+nothing) and for a refused map write, W1C error status, and 32-bit
+saturating counters that any write clears. Software sees the map through
+``sw/ptm_arb_regs.h``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 16 48
+
+   * - Address
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x50544D41.
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Bit 0 enables stack 0, bit 1 stack 1 (reset 0).
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - Bits 1:0 the adapter's state as registered (the value that
+       ``sN_pl_state_sts`` shows in Active). Bit 4 stack 0's and bit 5
+       stack 1's virtual state is Active. Bit 8 and 9: stack 0 and 1 has
+       sent ACTIVE(N) in this session. Bits 12 and 13: stack 0 and 1
+       holds the far end's ACTIVE(N).
+   * - 0x00C
+     - ``IRQ_EN``
+     - RW
+     - Bit n enables error class n onto ``irq``, bits 18:0 (reset 0).
+   * - 0x010
+     - ``ERR_STATUS``
+     - W1C
+     - Bit n is set by error class n, bits 18:0 (reset 0).
+   * - 0x014
+     - ``WEIGHT``
+     - RW
+     - Bits 3:0 stack 0's weight, bits 11:8 stack 1's (reset 1 each). A
+       weight of 0 is stored as 1.
+   * - 0x040
+     - ``CNT_RX_UNMAPPED``
+     - RO, any write clears
+     - Received DLLPs that no map row took.
+   * - 0x044
+     - ``CNT_RX_PARTIAL``
+     - RO, any write clears
+     - Beats 0 from the adapter whose beat 1 did not follow.
+   * - 0x080 + 4n
+     - ``MAP(n)``
+     - RW, refused as above
+     - Map row n, n = 0 to 7 (reset 0, row invalid). Bits 7:0 match,
+       15:8 mask, 23:16 XOR value, 28 replace, 29 kind (1
+       Optimized_Update_FC), 30 stack, 31 valid.
+   * - 0x100 + 0x80 s + 4k
+     - stack s counter k
+     - RO, any write clears
+     - Counter k of stack s, k = 0 to 18, from the table below.
+
+Bits not listed read 0 and ignore writes.
+
+.. list-table:: Per-stack counters
+   :header-rows: 1
+   :widths: 6 28 66
+
+   * - k
+     - Counter
+     - Counts
+   * - 0
+     - ``CNT_FLIT_TX``
+     - Data flits whose beat 1 transferred to the adapter.
+   * - 1
+     - ``CNT_FLIT_RX``
+     - Flits delivered to the stack (at beat 1).
+   * - 2
+     - ``CNT_FLIT_FLUSH``
+     - Flits flushed, partial flits included, and flits cut by the
+       adapter's Reset after their beat 0 had transferred.
+   * - 3
+     - ``CNT_FLIT_RX_DROP``
+     - Received data flits dropped because the stack was in Reset.
+   * - 4
+     - ``CNT_FLIT_BITS``
+     - Beats 0 from the stack with byte 0 bit 7 or 6 set.
+   * - 5
+     - ``CNT_MSG_TX``
+     - Message flits started.
+   * - 6
+     - ``CNT_MSG_RX``
+     - ACTIVE and RESET messages received.
+   * - 7
+     - ``CNT_MSG_BAD``
+     - Messages with an unknown code, or that the state does not expect.
+   * - 8
+     - ``CNT_DLLP_IN``
+     - DLLPs accepted from the stack.
+   * - 9
+     - ``CNT_DLLP_TX``
+     - DLLPs taken by the serializer.
+   * - 10
+     - ``CNT_DLLP_REPLACED``
+     - DLLPs that overwrote the newest queue entry.
+   * - 11
+     - ``CNT_DLLP_MALFORMED``
+     - All-zero DLLPs and Optimized_Update_FCs with bit 31 set.
+   * - 12
+     - ``CNT_DLLP_UNMAPPED``
+     - DLLPs that no map row took.
+   * - 13
+     - ``CNT_DLLP_FULL``
+     - DLLPs dropped on a full queue.
+   * - 14
+     - ``CNT_DLLP_OFC_CHANGE``
+     - DLLPs whose ``ofc`` flag changed between beats.
+   * - 15
+     - ``CNT_DLLP_FLUSH``
+     - Queued and partial DLLPs flushed.
+   * - 16
+     - ``CNT_RX_DLLP_FWD``
+     - Received DLLPs forwarded to the stack.
+   * - 17
+     - ``CNT_RX_DLLP_DROP``
+     - Received DLLPs dropped because the stack was in Reset.
+   * - 18
+     - ``CNT_RX_DLLP_MALFORMED``
+     - Received DLLPs restored to all zero or to an Optimized_Update_FC
+       with bit 31 set.
+
+.. list-table:: Error classes
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Bit
+     - Class
+     - Raised by
+   * - 0 + 8 s
+     - ``ERR_DLLP_MALFORMED``
+     - ``CNT_DLLP_MALFORMED`` of stack s
+   * - 1 + 8 s
+     - ``ERR_DLLP_UNMAPPED``
+     - ``CNT_DLLP_UNMAPPED``
+   * - 2 + 8 s
+     - ``ERR_DLLP_FULL``
+     - ``CNT_DLLP_FULL``
+   * - 3 + 8 s
+     - ``ERR_DLLP_OFC_CHANGE``
+     - ``CNT_DLLP_OFC_CHANGE``
+   * - 4 + 8 s
+     - ``ERR_FLIT_BITS``
+     - ``CNT_FLIT_BITS``
+   * - 5 + 8 s
+     - ``ERR_MSG_BAD``
+     - ``CNT_MSG_BAD``
+   * - 6 + 8 s
+     - ``ERR_RX_DROP``
+     - ``CNT_FLIT_RX_DROP`` or ``CNT_RX_DLLP_DROP``
+   * - 7 + 8 s
+     - ``ERR_RX_DLLP_MALFORMED``
+     - ``CNT_RX_DLLP_MALFORMED``
+   * - 16
+     - ``ERR_RX_UNMAPPED``
+     - ``CNT_RX_UNMAPPED``
+   * - 17
+     - ``ERR_RX_PARTIAL``
+     - ``CNT_RX_PARTIAL``
+   * - 18
+     - ``ERR_MAP_REFUSED``
+     - a refused map write
+
+A counter and its error bit change at the same edge, the edge after the
+event. ``irq`` follows ``ERR_STATUS & IRQ_EN`` one cycle later.
