@@ -14,14 +14,29 @@ command_for() {
   local bench=$1 name=$2 seed=$3
   shift 3
   local files top params=()
-  if [ "$bench" = top ]; then
-    files=(-f dv/tb.f)
-    top=ptm_tb_top
-  else
-    files=(-f "dv/unit/$bench/tb.f")
-    top=ptm_${bench}_tb
-  fi
   local design=rtl/ptm_adapter.f
+  local checkers=(-f rtl/ptm_checkers.f)
+  case "$bench" in
+    top)
+      files=(-f dv/tb.f)
+      top=ptm_tb_top
+      ;;
+    arb)
+      files=(-f dv/arb/tb.f)
+      top=ptm_arb_tb
+      design=rtl/ptm_stack_arb.f
+      checkers=(-f rtl/ptm_arb_checkers.f)
+      ;;
+    sys)
+      files=(-f dv/sys/tb.f)
+      top=ptm_sys_tb
+      checkers=(-f rtl/ptm_checkers.f -f rtl/ptm_stack_arb.f -f rtl/ptm_arb_checkers.f)
+      ;;
+    *)
+      files=(-f "dv/unit/$bench/tb.f")
+      top=ptm_${bench}_tb
+      ;;
+  esac
   local extra=()
   [ -n "${BER:-}" ] && extra+=("+BER=$BER")
   [ -n "${RTT:-}" ] && extra+=("+RTT=$RTT")
@@ -29,10 +44,11 @@ command_for() {
     case "$word" in
       +DLLP_W=*) params+=(--param "DLLP_W=${word#+DLLP_W=}") ;;
       +RANDOM_INIT) params+=(--random-init ptm_adapter) ;;
+      +RANDOM_INIT_ARB) params+=(--random-init ptm_stack_arb) ;;
       +SRAM_MACRO) design=rtl/ptm_adapter_macro.f ;;
     esac
   done
-  echo "$SIM_RUN -f $design -f rtl/ptm_checkers.f ${files[*]} --lib $REF_LIB --top $top" \
+  echo "$SIM_RUN -f $design ${checkers[*]} ${files[*]} --lib $REF_LIB --top $top" \
     "--seed $seed ${params[*]} ${extra[*]} +TEST=$name +SEED=$seed $*"
 }
 
@@ -40,6 +56,8 @@ command_for() {
 list_tests() {
   grep -v -e '^\s*#' -e '^\s*$' dv/tests.list 2>/dev/null | sed 's/^/top /'
   grep -v -e '^\s*#' -e '^\s*$' dv/unit/tests.list 2>/dev/null
+  grep -v -e '^\s*#' -e '^\s*$' dv/arb/tests.list 2>/dev/null | sed 's/^/arb /'
+  grep -v -e '^\s*#' -e '^\s*$' dv/sys/tests.list 2>/dev/null | sed 's/^/sys /'
 }
 
 run_one() {
