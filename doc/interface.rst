@@ -1875,8 +1875,8 @@ outputs are as defined for the adapter.
    * - ``sN_pl_nio_req``
      - out
      - 1
-     - Registered. ``ad_pl_nio_req`` of the previous cycle while stack N's
-       virtual state is Active, else low.
+     - Registered. High in a cycle after one in which ``ad_pl_nio_req``
+       was high and stack N's virtual state was Active.
    * - ``sN_pl_valid``, ``sN_pl_data``
      - out
      - 1, 1024
@@ -2144,40 +2144,170 @@ state is Active. An NIO flit from either stack answers it.
 Virtual link states
 ~~~~~~~~~~~~~~~~~~~
 
-Each stack has an enable bit in ``CTRL`` and a virtual link state, Reset or
-Active, that the two ends agree on through ACTIVE(N) and RESET(N) message
-flits. These ride the adapter's sequence numbers, acks and replay, so they
-arrive exactly once and in order with the stack's data flits. A message is
-sent at its start edge, and message flits start ahead of waiting data flits.
-A received message is taken when its beat 1 arrives.
+Each stack has its own virtual link state at each end of the link, and the
+two ends agree on it through two message flits, ACTIVE(N) and RESET(N). A
+message is a whole flit made by the arbiter (byte 0 bit 6 set, bit 7 the
+stack, the code in byte 4, zeros elsewhere). It carries no session number.
+A message is sent when its beat 0 is granted into the arbiter's output
+register, which fixes its place in the adapter's stream, and it is received
+when its beat 1 arrives from the adapter. Messages are granted only while
+the adapter is Active, and they are received while it is Active or in
+Retrain.
 
-Each end keeps, per stack, whether it has sent ACTIVE(N) in the current
-session (``STATUS`` bits 9:8) and whether it holds the far end's ACTIVE(N)
-(bits 13:12). The stack is Active while both hold.
+Each end keeps three flags per stack. ``STATUS`` shows sent and got.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
 
-   * - Event
+   * - Flag
+     - Meaning
+   * - sent
+     - Our ACTIVE(N) of this session has been granted and still stands at
+       the far end.
+   * - got
+     - The far end's ACTIVE(N) has been received and still stands here.
+   * - RESET owed
+     - Our ACTIVE(N) has been withdrawn and the RESET(N) that tells the far
+       end has not been granted yet.
+
+The stack is Active while sent and got are both set, and Reset otherwise. An
+ACTIVE(N) is owed while the stack is enabled and sent is clear. When both
+messages are owed, the RESET(N) is granted first. In one clock cycle the
+arbiter applies a grant first, then a received message, then the enable, and
+last the adapter's state, which overrides the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State or condition
+     - Event
      - Action
-   * - The adapter is Active, the stack is enabled and in Reset, and it has
-       not sent ACTIVE(N)
-     - ACTIVE(N) is owed and sent once.
-   * - ACTIVE(N) received
-     - Held until a RESET(N) or the adapter's Reset. The stack goes Active
-       once it has also sent its own.
-   * - Enable cleared while Active
-     - RESET(N) is owed, and the stack goes to Reset at once, with the
-       flush described below.
-   * - RESET(N) received while Active
-     - The stack goes to Reset with the same flush. If it is still enabled,
-       it sends ACTIVE(N) again and waits for the far end.
-   * - Data flit or DLLP for a stack in Reset
-     - Dropped and counted. It belongs to an old session, or to one that
-       has not begun at this end.
-   * - A message that the state does not expect
-     - Dropped and counted in ``CNT_MSG_BAD``. It never hangs a stack.
+     - Message sent
+     - Counter
+   * - RESET owed
+     - message grant
+     - Clear RESET owed.
+     - RESET(N)
+     - ``CNT_MSG_TX``
+   * - Enabled, sent clear, no RESET owed
+     - message grant
+     - Set sent. The stack goes Active if got is set.
+     - ACTIVE(N)
+     - ``CNT_MSG_TX``
+   * - Enabled, sent clear, ACTIVE(N) not yet granted
+     - enable cleared
+     - The ACTIVE(N) is no longer owed.
+     - none
+     - none
+   * - Active
+     - enable cleared
+     - Clear sent and got, set RESET owed, flush the stack.
+     - RESET(N)
+     - ``CNT_FLIT_FLUSH``, ``CNT_DLLP_FLUSH``
+   * - Sent set, got clear (waiting)
+     - enable cleared
+     - None. Our ACTIVE(N) stands.
+     - none
+     - none
+   * - Sent set, got clear, RESET owed clear
+     - enable set again
+     - None. The stack waits for the far ACTIVE(N) as before.
+     - none
+     - none
+   * - RESET owed
+     - enable set again
+     - The RESET(N) stays owed, and an ACTIVE(N) is owed after it.
+     - RESET(N), then ACTIVE(N)
+     - none
+   * - Got clear, enabled
+     - ACTIVE(N) received
+     - Set got. The stack goes Active if sent is set.
+     - none
+     - ``CNT_MSG_RX``
+   * - Got clear, sent set, enable clear
+     - ACTIVE(N) received
+     - Clear sent, set RESET owed. The stack stays Reset.
+     - RESET(N)
+     - ``CNT_MSG_RX``
+   * - Got clear, sent clear, enable clear
+     - ACTIVE(N) received
+     - Set got. It is kept until the session ends or the adapter enters
+       Reset.
+     - none
+     - ``CNT_MSG_RX``
+   * - Got set
+     - ACTIVE(N) received
+     - Dropped, no change.
+     - none
+     - ``CNT_MSG_BAD``, ``ERR_MSG_BAD``
+   * - Active
+     - RESET(N) received
+     - Clear sent and got, flush the stack. An ACTIVE(N) is owed again if
+       the stack is enabled.
+     - ACTIVE(N) if enabled
+     - ``CNT_MSG_RX``
+   * - Got clear
+     - RESET(N) received
+     - Ignored. It crossed our own RESET(N).
+     - none
+     - ``CNT_MSG_RX``
+   * - Got set, sent clear
+     - RESET(N) received
+     - Dropped, no change.
+     - none
+     - ``CNT_MSG_BAD``, ``ERR_MSG_BAD``
+   * - Any
+     - message with an unknown code received
+     - Dropped, no change.
+     - none
+     - ``CNT_MSG_BAD``, ``ERR_MSG_BAD``
+   * - Any
+     - adapter enters Reset or LinkError
+     - Clear sent, got and RESET owed, flush the stack. An ACTIVE(N) is owed
+       at the next Active if the stack is enabled.
+     - none
+     - ``CNT_FLIT_FLUSH``, ``CNT_DLLP_FLUSH``
+   * - Any
+     - adapter enters Retrain
+     - No change. Grants wait for Active, and received messages still act.
+     - none
+     - none
+   * - Active
+     - data flit received
+     - Delivered to the stack, also during Retrain.
+     - none
+     - ``CNT_FLIT_RX``
+   * - Not Active
+     - data flit received
+     - Dropped.
+     - none
+     - ``CNT_FLIT_RX_DROP``, ``ERR_RX_DROP``
+
+For example, suppose both ends are Active and stack 1 is disabled at end A.
+End A flushes stack 1 and owes RESET(1). End B receives it after the flits
+that A had already sent, goes Reset, flushes its own stack 1 and sends
+ACTIVE(1) again, which A keeps with got set. When stack 1 is enabled at A
+again, A sends ACTIVE(1), and both ends are Active once B receives it.
+
+The plan left five rules open, and we settled each with the Murphi model of
+the handshake. The hardest was the disable of an end that has sent its
+ACTIVE but not yet received the far one. A RESET sent at that moment can
+cross a far ACTIVE that the far end has already paired with ours, and the far
+end then answers our RESET with a second ACTIVE. The first ACTIVE belongs to
+the ended session and the second to the next, and because the message
+carries no session number we cannot tell them apart. Taking the first one
+leads to an old-session flit being accepted, and counting the second as a
+duplicate loses the handshake. So the waiting end leaves its ACTIVE standing
+and ends the session only when the far ACTIVE arrives, which needs no new
+message field. A RESET that finds got clear can then only have crossed our
+own RESET, so it is ignored and not counted. A RESET is owed from the moment
+our ACTIVE is withdrawn, it is granted ahead of a new ACTIVE, and a
+re-enable does not withdraw it, because otherwise the far end would receive
+our new ACTIVE while it still holds the old one. An ACTIVE that has not been
+granted is simply withdrawn by a disable, since the far end never saw it. A
+second ACTIVE while got is set, and a RESET while got is set and sent is
+clear, never come from a correct far end, so they are counted as bad
+messages and change nothing.
 
 So a stack reset or disabled at one end takes the same stack to Reset at the
 far end within one flit round trip, and the other stack never sees a change.
