@@ -2,8 +2,9 @@
 interface ptm_arb_msg_if;
   import ptm_arb_pkg::*;
 
-  // transmit: req holds until grant, which pulses in the cycle the message's beat 0 is
-  // loaded into the output register; reset selects RESET(N) over ACTIVE(N)
+  // transmit: grant pulses in the cycle whose edge loads the message's beat 0 into the output
+  // register, and reset selects RESET(N) over ACTIVE(N). An owed RESET(N) holds until its
+  // grant, but an owed ACTIVE(N) is withdrawn by a disable or the link leaving Active.
   logic [STACKS-1:0] req;
   logic [STACKS-1:0] reset;
   logic [STACKS-1:0] grant;
