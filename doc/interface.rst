@@ -2028,7 +2028,10 @@ partial DLLP kept. Beats are taken while ``sN_pl_state_sts`` shows Active or
 Retrain, counted from the stack's entry into Active, and a partial DLLP is
 dropped when the stack leaves Active for Reset or the adapter's state enters
 Reset or LinkError. A DLLP is accepted at the edge after the one that samples
-its last beat, and counted in ``CNT_DLLP_IN`` whatever happens to it next.
+its last beat, and counted in ``CNT_DLLP_IN`` whatever happens to it next. A
+DLLP whose accept edge comes when the stack no longer sees Active or Retrain,
+or at the edge of its stack's flush, is dropped instead and counted in
+``CNT_DLLP_FLUSH``.
 In the cycle between, it is checked in this order:
 
 .. list-table::
@@ -2065,7 +2068,8 @@ head of a queue at the edge at which it loads the first beat. It can load at
 an edge when it is idle or its last beat leaves in the cycle before, so
 DLLPs follow each other with no gap. When both queues hold DLLPs it takes
 them in turn, starting with the stack whose DLLP it did not take last
-(stack 0 after reset). A DLLP accepted at an edge can be taken at the next
+(stack 0 after ``rst_n``, and a link Reset keeps the turn). A stack's queue
+is not taken from once the stack has left Active. A DLLP accepted at an edge can be taken at the next
 edge at the earliest. Each DLLP taken is counted in ``CNT_DLLP_TX``.
 
 With the serializer idle, a DLLP whose last beat is sampled at edge e is on
@@ -2174,7 +2178,8 @@ The stack is Active while sent and got are both set, and Reset otherwise. An
 ACTIVE(N) is owed while the stack is enabled and sent is clear. When both
 messages are owed, the RESET(N) is granted first. In one clock cycle the
 arbiter applies a grant first, then a received message, then the enable, and
-last the adapter's state, which overrides the rest.
+last the adapter's state as ``ad_pl_state_sts`` shows it in that cycle, which
+overrides the rest.
 
 .. list-table::
    :header-rows: 1
@@ -2239,7 +2244,7 @@ last the adapter's state, which overrides the rest.
      - ACTIVE(N) received
      - Dropped, no change.
      - none
-     - ``CNT_MSG_BAD``, ``ERR_MSG_BAD``
+     - ``CNT_MSG_RX``, ``CNT_MSG_BAD``, ``ERR_MSG_BAD``
    * - Active
      - RESET(N) received
      - Clear sent and got, flush the stack. An ACTIVE(N) is owed again if
@@ -2255,7 +2260,7 @@ last the adapter's state, which overrides the rest.
      - RESET(N) received
      - Dropped, no change.
      - none
-     - ``CNT_MSG_BAD``, ``ERR_MSG_BAD``
+     - ``CNT_MSG_RX``, ``CNT_MSG_BAD``, ``ERR_MSG_BAD``
    * - Any
      - message with an unknown code received
      - Dropped, no change.
@@ -2324,9 +2329,11 @@ What stack N sees follows from its virtual state:
      - ``sN_pl_state_sts`` shows Reset, ``sN_pl_trdy`` is low, DLLP beats
        are ignored, nothing is delivered.
    * - Active
-     - ``sN_pl_state_sts`` shows the adapter's state, so Retrain, LinkError
-       and the adapter's Reset show through. ``sN_pl_trdy`` may be high only
-       while the adapter is Active.
+     - ``sN_pl_state_sts`` shows the adapter's state, so a Retrain shows
+       through. When the adapter's state enters Reset or LinkError the
+       virtual state goes to Reset at the same edge at which
+       ``sN_pl_state_sts`` would show it, so the stack sees Reset.
+       ``sN_pl_trdy`` may be high only while the adapter is Active.
 
 **Leaving Active.** When stack N's virtual state leaves Active, every flit of
 N that has not started is flushed and counted in ``CNT_FLIT_FLUSH``, a
@@ -2493,7 +2500,8 @@ Bits not listed read 0 and ignore writes.
      - Message flits started.
    * - 6
      - ``CNT_MSG_RX``
-     - ACTIVE and RESET messages received.
+     - ACTIVE and RESET messages received, whether the state expects them
+       or not.
    * - 7
      - ``CNT_MSG_BAD``
      - Messages with an unknown code, or that the state does not expect.
