@@ -25,14 +25,15 @@ The sign-off steps below ran on the whole adapter in one piece at
      - State
    * - Place and route (``make pnr``)
      - Ran and passed. Every net is routed with no router DRC violation, and
-       after extraction the worst setup slack is 182.3 ps at the slow
-       corner (WC) and 501.9 ps at the fast one (BC), the worst hold slack
-       55.7 ps and 1.4 ps. The worst setup path at both corners starts at
-       ``rst_n``. The layout has 218,039 standard cells, of which 101,938
-       are hold buffers and 11,857 other repair buffers (see the weaknesses
-       below). The hold margin at the fast corner is thin: an earlier run of
-       the flow with the repairs' default choice of buffers and without the
-       hold cells missed hold there by 0.9 ps on one path.
+       after extraction the worst setup slack is 603.4 ps at the slow
+       corner (WC) and 680.8 ps at the fast one (BC), the worst hold slack
+       7.9 ps and 4.5 ps. The worst setup path at both corners starts at
+       ``rst_n``. The layout has 115,051 standard cells, of which 1,927 are
+       hold buffers (see the weaknesses below), at 93.9% utilization. With
+       the core sized for 93% in place of 90%, global routing overflowed
+       and hold repair found no room in the rows. Hold repair aims 5 ps
+       past zero, because a run without that margin missed hold at BC by
+       1.5 ps once the wires were routed.
    * - Equivalence of the routed netlist to the RTL
      - Ran and proved (``make equiv``). The macros are compared at their
        pins, registers are matched freely rather than one to one, an x in
@@ -73,16 +74,19 @@ Weaknesses
 Design
 ~~~~~~
 
-* Hold repair more than doubles the layout's cell count. Each of the 2,122
-  data input bits has a minimum delay of 50 ps against a clock tree whose
-  latency is 296 to 490 ps at the slow corner, so the registers behind the
-  input ports need up to 500 ps of padding. The 60 ps clock uncertainty and
-  the tree's skew, which also apply to hold, leave many short
-  register-to-register paths short of hold too. The layout adds 101,938
-  hold buffers for this, and the core was grown to 30% utilization to give them
-  room, because at 45% global routing failed. Input delays referenced to
-  the clock as it reaches the registers would remove most of this, and the
-  integrator decides the port budgets.
+* The layout has 1,927 hold buffers, and in the netlist that ``make pnr``
+  leaves 1,757 of them pad 971 bits of ``rdi_pl_data``. These bits reach
+  the receive assembly register through their input buffer alone. At the
+  slow corner the flop's hold time of about 25 ps and the hold uncertainty
+  of 20 ps use up most of the 50 ps minimum input delay, so a flop that the
+  tree reaches later than the reference register needs padding. The other
+  170 are spread over registers of the receive and transmit paths and the
+  control unit. The port delays count from the clock's arrival at the
+  register of median insertion delay, not from a latency on the virtual
+  clock, because such a latency is one figure for both corners while the
+  tree is about 160 ps faster at BC (the reference register's clock arrives
+  341.7 ps into the tree at WC and 182.9 ps at BC). One figure would leave
+  either the inputs short of hold at WC or the outputs at BC.
 * The reset is one unbuffered net to all 25,058 registers until placement
   buffers it, so synthesis and the layout time the data ports alone until
   the clock tree step, and the reset's half cycle from there on. ``make

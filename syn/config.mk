@@ -14,21 +14,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# The platform's list less the hold cells HB1xp67 to HB4xp67, which hold repair may then
-# choose from, because the data inputs need hundreds of ps of padding (hold_repair.tcl)
-export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* O*xp*_ASAP7* INVxp*_ASAP7* HAxp*_ASAP7* \
-  MAJIxp*_ASAP7* NAND*xp*_ASAP7* NOR*xp*_ASAP7* XNOR*xp*_ASAP7* XOR*xp*_ASAP7* SDF* ICG*
+# The highest utilization that routes: at 93 % global routing overflowed and hold repair
+# found no room in the rows.
+export CORE_UTILIZATION = 90
 
-# room for the hold buffers near the ports: at 45 % and 0.60 global routing failed
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.50
+# Hold repair aims 5 ps past zero, because the wires after detailed routing take back a
+# little: a run without it missed hold at BC by 1.5 ps on a register to a macro input.
+export HOLD_SLACK_MARGIN = 5
 
-# hold repair aims 10 ps past zero, which the wires after detailed routing take back in part
-export HOLD_SLACK_MARGIN = 10
-
-# the reset is timed from the clock tree on (constraints.sdc says why); hold repair has room
+# The ports are timed from the tree once it is built (port_delays.tcl). The flow's repair
+# after the tree runs ahead of that hook and would pad every input against an ideal
+# neighbour, so it is left out, and the repair after global routing does its work.
 export PRE_CTS_TCL = $(DESIGN_DIR)/time_reset.tcl
-export POST_CTS_TCL = $(DESIGN_DIR)/hold_repair.tcl
+export POST_CTS_TCL = $(DESIGN_DIR)/port_delays.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # per-corner paths and the routing state for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff_report.tcl

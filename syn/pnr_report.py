@@ -56,15 +56,30 @@ def main():
     area = metric(final, final_path, "finish__design__instance__area")
     utilization = metric(final, final_path, "finish__design__instance__utilization")
     drc = metric(route, route_path, "detailedroute__route__drc_errors")
+
+    # each stage that repairs hold counts the buffers it added
+    hold_buffers = 0
+    hold_stages = 0
+    for path in sorted(logs.glob("*.json")):
+        stage = json.loads(read(path))
+        for key in stage:
+            if key.endswith("__design__instance__count__hold_buffer"):
+                hold_buffers += metric(stage, path, key)
+                hold_stages += 1
+    if hold_stages == 0:
+        fail(f"no stage in {logs} counts its hold buffers")
+
     routed_text = read(reports / "6_routed.rpt").strip()
     match = re.fullmatch(r"all nets routed: ([01])", routed_text)
     if not match:
         fail(f"{reports / '6_routed.rpt'}: cannot read {routed_text!r}")
     routed = match.group(1) == "1"
 
-    print(f"cells {cells - taps:.0f} standard ({taps:.0f} tap cells and the fill left out), "
+    standard = cells - taps
+    print(f"cells {standard:.0f} standard ({taps:.0f} tap cells and the fill left out), "
           f"{macros:.0f} macros, area {area:.1f} um^2, "
           f"utilization {100 * utilization:.1f}%")
+    print(f"hold buffers {hold_buffers:.0f}, {100 * hold_buffers / standard:.1f}% of the standard cells")
     print(f"all nets routed: {'yes' if routed else 'no'}; router DRC violations: {drc:.0f}")
     misses = []
     if not routed:

@@ -83,10 +83,10 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | Replay ordering at 4 entries and 3-bit sequences | proved | proved unbounded (abc pdr) | `make formal` |
 | Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 387,323 states, 128 s and 108 s | `make model` |
 | Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
-| Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 103,803 cells (25,058 registers, 8 macros), the data ports met with 189 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
-| Layout of the whole adapter: cells and area | none set for the layout | 218,039 standard cells, 101,938 of them hold buffers and 11,857 other repair buffers (tap and fill cells not counted), and 8 macros, 38,187 µm² of cells in a 93,267 µm² core, 40.9% utilization | `make pnr` |
-| Layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 182.3 ps, BC 501.9 ps | `make pnr` |
-| Layout: worst hold slack after routing | no negative slack | WC 55.7 ps, BC 1.4 ps | `make pnr` |
+| Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 102,133 cells (25,058 registers, 8 macros), met with 228 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
+| Layout of the whole adapter: cells and area | hold buffers a few percent of the cells | 115,051 standard cells, 1,927 of them (1.7%) hold buffers (tap and fill cells not counted), and 8 macros, 29,102 µm² of cells in a 31,009 µm² core, 93.9% utilization | `make pnr` |
+| Layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 603.4 ps, BC 680.8 ps | `make pnr` |
+| Layout: worst hold slack after routing | no negative slack | WC 7.9 ps, BC 4.5 ps | `make pnr` |
 | Layout: routing | every net routed, no router DRC violation | every net routed, 0 DRC violations | `make pnr` |
 | Routed netlist against the RTL, the macros compared at their pins | proved equal | proved equal (the checker's exit 0) | `make equiv` |
 | Synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one top-level test passes | every control output known in the 200 cycles checked; `replay_storm_macro` passes, goodput 95.5% A to B and 94.2% B to A | `make gls` |
@@ -116,14 +116,18 @@ build uses and calls `make lint test elab coverage formal mutants`.
 `make pnr`, `make equiv` and `make gls` run outside CI. `make pnr`
 synthesizes the design and lays out the whole adapter in one piece, not unit
 by unit, in the stock OpenROAD-flow-scripts flow for asap7, from
-`syn/config.mk` and `syn/constraints.sdc`. It closes with
+`syn/config.mk` and `syn/constraints.sdc`. Until the clock tree is built,
+the port delays count from an ideal virtual clock. From then on they count
+from the clock's arrival at the register of median insertion delay
+(`syn/port_delays.tcl`), so at each corner the blocks on either side are
+taken to launch and sample through a tree like this one. It closes with
 `syn/pnr_report.py`, which prints the figures above from the flow's reports
 and fails on a missing report, an unreadable line or a missed figure. The
 equivalence check is a target of its own and takes the routed netlist that
 the last `make pnr` left. `make gls` runs the synthesized netlist from X
 with the platform's cell models and the project's macro model, leaving out
 the bound checkers because they bind into units that the flat netlist lacks.
-The flow took about six minutes on eight cores here, the equivalence check two and the gate-level runs four.
+The flow took about seven minutes on six cores here, the equivalence check one and the gate-level runs one.
 
 The simulator, synthesis, the router and the equivalence checker are reached
 only through `tools/`, whose `README.rst` lists the tools, their versions and
