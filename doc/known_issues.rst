@@ -93,7 +93,7 @@ Design
   synth``'s figure therefore leaves the reset out, and the worst setup path
   after routing is the reset's.
 * The plan's area budget of roughly 60,000 cells is exceeded. ``make synth``
-  gives about 103,000 cells, a quarter of them registers. Most of the excess
+  gives about 102,000 cells, a quarter of them registers. Most of the excess
   is the RDI transmit output buffer of four whole flits (8,192 flops with
   their enable and read multiplexers) and the datapath registers of the two
   CRC pipelines. Synthesis without clock gating keeps an enable multiplexer
