@@ -1,4 +1,5 @@
-# Patmos-D2D build: lint, tests, synthesis lint, protocol models, proofs, synthesis, mutants
+# Patmos-D2D build: lint, tests, synthesis lint, protocol models, proofs, synthesis, mutants,
+# for the adapter and the two-stack arbiter
 SHELL := /bin/bash
 include tools/flow.mk
 
@@ -13,6 +14,7 @@ export BUILD TEST SEED BER RTT JOBS
 RTL_F := rtl/ptm_adapter.f
 RTL_MACRO_F := rtl/ptm_adapter_macro.f
 CHECK_F := rtl/ptm_checkers.f
+ARB_F := rtl/ptm_stack_arb.f
 REF_LIB := $(BUILD)/ptm_ref.so
 REF_SRC := $(wildcard dv/model/*.c)
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -34,6 +36,11 @@ lint:
 	@echo "lint SRAM macro build"
 	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module ptm_adapter -f $(RTL_MACRO_F)
 	slang --quiet --top ptm_adapter -f $(RTL_MACRO_F)
+	@set -e; for width in 16 32; do \
+	  echo "lint ptm_stack_arb DLLP_W=$$width"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module ptm_stack_arb -GDLLP_W=$$width -f $(ARB_F); \
+	  slang --quiet --top ptm_stack_arb -G DLLP_W=$$width -f $(ARB_F); \
+	done
 
 test: $(REF_LIB)
 	REF_LIB=$(REF_LIB) dv/run_tests.sh
@@ -42,6 +49,8 @@ elab:
 	@set -e; for width in 16 32; do \
 	  echo "elab DLLP_W=$$width"; \
 	  $(ELAB_RUN) ptm_adapter $(RTL_F) DLLP_W=$$width; \
+	  echo "elab ptm_stack_arb DLLP_W=$$width"; \
+	  $(ELAB_RUN) ptm_stack_arb $(ARB_F) DLLP_W=$$width; \
 	done
 
 coverage:
