@@ -243,3 +243,89 @@ The budgets held when the reviewers recomputed them: the ack loop at a
 goodput at a flit error rate of 1e-3 is about 94 %, the SRAM's clock-to-output
 of 0.22 ns and a ten-level XOR tree of 0.6 ns fit in 2.78 ns, and the block is
 roughly 60,000 cells.
+
+
+Two-stack arbiter
+-----------------
+
+The arbiter's plan had one review of its own, by a reviewer who had the
+requirements, the arbiter's plan and the adapter's specification. The five
+findings (A1 to A5) and their fixes are in the arbiter's part of the
+interface specification. A test named here is in the arbiter's standalone
+list (``arb_``) or its looped-system list (``stack_``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A1
+     - Stack 1 disabled at end A while Active. End B's stack 1 still sees
+       Active and keeps sending flits and Update_FCs, which A's adapter acks
+       and A's arbiter drops. On re-enable the two ends' sessions disagree,
+       with lost flits, stale credits and a possible credit hang. The same
+       follows from enables that differ at link-up, or from a map row
+       rewritten at one end during traffic.
+     - high
+     - Each stack has a virtual link state that the ends agree on with
+       ACTIVE(N) and RESET(N) message flits in the adapter's reliable
+       stream. Flits and DLLPs of an old session are dropped and counted.
+       A map row can be written only while the stacks it names are in
+       Reset, and any other write is refused with ``pslverr``. The
+       handshake was model-checked before its RTL.
+     - ``make model`` (arbiter link model), stack_disable_one_end,
+       stack_disable_both_ends, stack_disable_twice,
+       stack_enable_mismatch, stack_map_refused, arb_map_refused,
+       arb_disable
+   * - A2
+     - Stack 0's queue holds Update_FC-P U1, then Optimized_Update_FC-P O,
+       which the adapter keeps in one slot. U2 replaces U1 in place and
+       leaves ahead of O, so the slot ends with O, older than U2. A
+       replacement in the cycle U1 starts serializing loses U2 or tears U1.
+     - medium
+     - Only the newest entry of a stack's queue is replaced in place, and
+       only while it is neither being serialized nor taken at that edge.
+       Otherwise the new DLLP joins the tail.
+     - arb_dllp_replace, stack_dllp_fresh
+   * - A3
+     - Stack 1 sends an all-zero DLLP. The map's XOR makes it nonzero, both
+       adapters pass it, and the far arbiter restores it to zero on
+       ``s1_pl_dllp``, so a NOP reaches a stack uncounted. The same path
+       turns an Optimized_Update_FC with bit 31 set into a false Flit_Marker.
+     - medium
+     - Both are dropped and counted before the map on transmit, and a
+       restored value that is all zero or an Optimized_Update_FC with bit
+       31 set is dropped and counted on receive.
+     - arb_bad_dllp, stack_bad_dllp
+   * - A4
+     - The arbiter is reset alone while its adapter stays Active. It may
+       have left beat 0 of a flit in the adapter, and while it waits for
+       software to bounce the link, everything the far stacks send is acked
+       and dropped.
+     - medium
+     - The arbiter shares ``rst_n`` with its adapter, so its reset is the
+       adapter's reset, which takes the link and the far end to Reset.
+     - stack_reset_end, arb_reset
+   * - A5
+     - The adapter's delivery of a flit is cut after beat 0 by its reset.
+       The arbiter has already passed beat 0 to the stack, which may pair it
+       with the first beat of the next session.
+     - low
+     - The arbiter never hands a stack a lone beat 0. It delivers beat 0
+       only once beat 1 has arrived, and a delivery whose beat 1 does not
+       come is discarded and counted.
+     - stack_reset_delivery
+
+For the arbiter the reviewer recomputed one flit every two cycles from one
+stack or from both, with the next choice settled while beat 1 waits in the
+output register; shares of exactly 50 %, 75 % and 93.75 % per round at 1:1,
+3:1 and 15:1 and a wait of at most 15 flits of the other stack; one cycle
+per beat of added latency each way; a DLLP merge at the adapter's full
+``fdi_lp_dllp`` rate; and about 30,000 cells, so the arbiter is laid out
+whole. The adapter's two-flit rule for an accepted Update_FC holds at the
+adapter's ports, and the specification adds the arbiter's cycles at the
+stacks' ports.
