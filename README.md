@@ -24,6 +24,28 @@ conformance.
                  error log, irq, link-state sequencing (rdi_pl_state_sts / rdi_lp_state_req)
 ```
 
+The repository also holds the first companion block, the two-stack arbiter
+`ptm_stack_arb`. It sits on FDI in front of one adapter and lets two
+protocol stacks share it. Each stack sees the adapter's own FDI, the two
+stacks' flits are interleaved a whole flit at a time under a weighted round
+robin, their DLLPs are rewritten through a map table into codes of their own
+and merged, and each stack has a virtual link state that the two ends agree
+on with message flits in the adapter's reliable stream. An arbiter at each
+end of the link splits the traffic again. The arbiter has its own top, file
+list (`rtl/ptm_stack_arb.f`), part of the specification, register header
+(`sw/ptm_arb_regs.h`), tests and sign-off, and the adapter is unchanged.
+
+```
+ stack 0 FDI (s0_*) ──► ptm_arb_ingress ─┐                      ┌──► ad_lp_data ──► adapter FDI
+ stack 1 FDI (s1_*) ──► ptm_arb_ingress ─┴─► ptm_arb_flit_tx ───┘      (ptm_adapter fdi_*)
+                                             (messages first, WRR,  ◄── ad_pl_trdy
+                                              stack bits, output register)
+ s0/s1 lp_dllp ──► ptm_arb_dllp_tx (deserialize, map, queue of 4 per stack, merge) ──► ad_lp_dllp
+ s0/s1 pl_data, pl_dllp ◄── ptm_arb_rx (route by stack bit, messages out, restore) ◄── ad_pl_data, ad_pl_dllp
+                  ptm_arb_ctrl: APB registers, enables, weights, map rows, counters, irq,
+                  ptm_arb_vlink per stack (ACTIVE/RESET handshake)
+```
+
 ## Release
 
 This is release 1.0. Every feature of the requirements is built, wired into
@@ -64,12 +86,36 @@ the layout's hold buffers and the other open points are listed in
 - APB register map with a C header, `sw/ptm_regs.h`, that the testbench
   includes.
 
-The specification is in `doc/interface.rst`, the microarchitecture in
+The arbiter adds:
+
+- Two flat stack-side FDIs (`s0_*`, `s1_*`) with the adapter's signal
+  names, the adapter's FDI (`ad_*`), APB and `irq`, on the adapter's clock
+  and reset.
+- A buffer of two flits per stack and a weighted round robin over complete
+  flits with weights of 1 to 15, which starts a flit every two cycles from
+  one stack or both with no gap between stacks. Byte 0 bits 7 and 6 carry
+  the stack and mark message flits on the link.
+- A map table of 8 rows that rewrites byte 0 of each stack's DLLPs on the
+  way out and restores it on the way in, a queue of four DLLPs per stack
+  that replaces only its newest entry in place, and a round-robin merge at
+  the adapter's full `lp_dllp` rate.
+- A virtual link state per stack, agreed with the far end through ACTIVE
+  and RESET message flits, so that one stack can be disabled or reset while
+  the other runs on. The handshake was model-checked before its RTL.
+- Receive routing that never hands a stack a lone beat 0, per-stack
+  `pl_dllp` serializers, and `pl_nio_req` passed to the Active stacks.
+- A defined action, a counter and a sticky error bit for every bad input,
+  and map writes refused with `pslverr` while a named stack is Active.
+
+The specification is in `doc/interface.rst` (the arbiter in its section
+"Two-stack arbiter"), the microarchitecture in
 `doc/architecture.rst`, the design review in `doc/design_review.rst`, the
 test plan with its cover points in `doc/test_plan.rst` and the open points in
 `doc/known_issues.rst`.
 
 ## Measured results
+
+### Adapter
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -91,21 +137,41 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | Routed netlist against the RTL, the macros compared at their pins | proved equal | proved equal (the checker's exit 0) | `make equiv` |
 | Synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one top-level test passes | every control output known in the 200 cycles checked; `replay_storm_macro` passes, goodput 95.5% A to B and 94.2% B to A | `make gls` |
 
+### Two-stack arbiter
+
+Each figure is from the named test at seed 1 unless the command gives
+another seed. A latency is counted from the cycle a beat is on one port to
+the cycle it is on the other.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Adapter-side throughput | at least 0.98 flits per two cycles, from one stack and from both | 1.000 from stack 0 alone and from both | `make test TEST=arb_throughput_one`, `TEST=arb_throughput_both` |
+| Shares with both stacks saturated, 12,000 flits | within 1% of weight / (sum of weights) | 0.5000, 0.7500 and 0.9375 for stack 0 at 1:1, 3:1 and 15:1, exact | `make test TEST=arb_share_1_1`, `TEST=arb_share_3_1`, `TEST=arb_share_15_1` |
+| Longest wait of a complete flit | the specification's bound (the other stack's weight) | 1, 3 and 15 flits of the other stack at 1:1, 3:1 and 15:1 | the same tests |
+| Latency per beat, no contention, adapter ready | at most 2 cycles each way | 2 cycles on transmit and 2 on receive | `make test TEST=arb_latency` |
+| Latency of a DLLP | at most 2 cycles plus its beats each way | transmit 4 at `DLLP_W` 16 and 3 at 32, receive 3 and 2 | `make test TEST=arb_latency`, `TEST=arb_latency_w32` |
+| DLLPs dropped with both stacks offering one per 32 / `DLLP_W` cycles | none | none of 5,000 at `DLLP_W` 16 and none of 10,000 at 32 | `make test TEST=arb_dllp_rate`, `TEST=arb_dllp_rate_w32` |
+| Replaceable DLLPs | never sent older than one the arbiter accepted from that stack | checked on every DLLP by the scoreboard and the queue checker; 721 replacements, 20 of them in the cycle the entry was taken, none stale | `make test TEST=arb_dllp_replace`, `TEST=stack_dllp_fresh` |
+| Looped system at a flit error rate of 1e-3, RTT 100: each stack's goodput | at least 85% of its error-free figure, nothing lost, duplicated, reordered or misrouted | 96.1% A to B and 93.5% B to A for each stack (seed 3), every flit and DLLP checked | `make test TEST=stack_storm SEED=3 BER=1e-3 RTT=100` |
+| The same while stack 1 is disabled and re-enabled at one end | stack 0 at least 85% | stack 0 103.9% A to B and 100.4% B to A (it takes stack 1's share while stack 1 is off), seed 3 | `make test TEST=stack_storm_toggle SEED=3 BER=1e-3 RTT=100` |
+| Per-stack handshake model | no error, under five minutes | no error, 3,957,244 states, 25 s | `make model` |
+
 ## Running
 
 ```
 make lint      # Verilator -Wall and slang, DLLP_W 16 and 32
-make test      # the top-level and unit test lists
+make test      # the adapter's top-level and unit lists, the arbiter's standalone and system lists
 make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
 make coverage  # line and branch coverage in Verilator
 make formal    # replay-ordering proof
-make model     # the two Murphi protocol models (outside CI)
+make model     # the three Murphi protocol models (outside CI)
 make synth     # full-design synthesis at the slow corner (outside CI)
 make pnr       # layout of the whole adapter, timed at both corners (outside CI)
 make equiv     # the routed netlist of the last make pnr against the RTL (outside CI)
 make gls       # gate-level runs of the synthesized netlist (outside CI)
 make mutants   # planted one-line faults against their tests
 make test TEST=replay_storm SEED=3 BER=1e-3 RTT=100
+make test TEST=stack_storm SEED=3 BER=1e-3 RTT=100
 ```
 
 `make test` prints one line per test and closes with the pass and fail count.
@@ -137,11 +203,11 @@ the step each one runs.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | package, interfaces, units, library blocks, bound checkers, file lists |
-| `dv/` | C reference model, looped testbench, unit testbenches, gate-level reset bench, test lists, coverage, mutant and gate-level scripts |
+| `rtl/` | packages, interfaces, the adapter's units (`core/`), the arbiter's units (`arb/`), library blocks, bound checkers, file lists |
+| `dv/` | C reference models, the adapter's looped testbench and unit testbenches, the arbiter's standalone (`arb/`) and looped-system (`sys/`) testbenches, gate-level benches, test lists, coverage, mutant and gate-level scripts |
 | `formal/` | replay-ordering proof of the retry unit |
-| `model/` | Murphi models of the link protocol and the transmit pipeline |
+| `model/` | Murphi models of the link protocol, the transmit pipeline and the arbiter's per-stack handshake |
 | `doc/` | specification, architecture, design review, test plan, known issues |
-| `sw/` | C register header |
+| `sw/` | C register headers of the adapter and the arbiter |
 | `syn/` | timing constraints, layout settings and hooks, layout report reader |
 | `tools/` | tool adapters and their notes |
