@@ -9,9 +9,6 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-SOURCES = ["rtl/core", "rtl/lib"]
-SKIP_FILES = {"ptm_adapter.sv"}
-FIRST_SEED = 20
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "class", "operator", "test", "status"]
 HEADER = ("# Deliberate test bugs. Each row is applied to a copy of rtl/ only, "
           "never to the design itself.")
@@ -32,6 +29,55 @@ DEFAULT_TEST = {
     "retry": "retry random_a",
     "dllp_tx": "dllp_tx random",
     "lib": "top stress",
+}
+
+ARB_UNITS = {
+    "ptm_arb_ingress": "arb_ingress",
+    "ptm_arb_flit_tx": "arb_flit_tx",
+    "ptm_arb_dllp_tx": "arb_dllp_tx",
+    "ptm_arb_map": "arb_dllp_tx",
+    "ptm_arb_rx": "arb_rx",
+    "ptm_arb_ctrl": "arb_ctrl",
+    "ptm_arb_vlink": "arb_ctrl",
+}
+
+ARB_TEST = {
+    "arb_ingress": "arb arb_random",
+    "arb_flit_tx": "arb arb_random",
+    "arb_dllp_tx": "arb arb_random",
+    "arb_rx": "arb arb_random",
+    "arb_ctrl": "arb arb_registers",
+}
+
+# The arbiter's draw gives every unit an equal share, because its units differ more in size
+# than the adapter's. Its own signal names add to the shared patterns, which would take
+# cfg.active or flits_left for data and stage_in or shifted for control. Width checks, $error
+# calls and lint sinks are left out, since a fault there only stops the build or changes nothing.
+BLOCKS = {
+    "adapter": {
+        "sources": ["rtl/core", "rtl/lib"],
+        "skip_files": {"ptm_adapter.sv"},
+        "units": UNITS,
+        "tests": DEFAULT_TEST,
+        "default_test": "top stress",
+        "seed": 20,
+        "spread": False,
+        "control": None,
+        "data": None,
+        "skip_lines": None,
+    },
+    "arbiter": {
+        "sources": ["rtl/arb"],
+        "skip_files": {"ptm_stack_arb.sv"},
+        "units": ARB_UNITS,
+        "tests": ARB_TEST,
+        "default_test": "arb arb_random",
+        "seed": 21,
+        "spread": True,
+        "control": re.compile(r"(active|flush|left|turn|limit|sent|got)", re.IGNORECASE),
+        "data": re.compile(r"^(head|stage_in|assembled|partial|shifted|ser_shifted|\w*_entry)$"),
+        "skip_lines": re.compile(r"\$error|\bunused_|begin\s*:\s*g_width_check"),
+    },
 }
 
 DECLARATION = re.compile(
@@ -161,14 +207,14 @@ OPERATORS = [
 ]
 
 
-def candidates():
+def candidates(block):
     """Every line that some operator can change, with its class."""
     found = []
-    for folder in SOURCES:
+    for folder in block["sources"]:
         for path in sorted((ROOT / folder).glob("*.sv")):
-            if path.name in SKIP_FILES:
+            if path.name in block["skip_files"]:
                 continue
-            unit = UNITS.get(path.stem, "lib" if folder.endswith("lib") else path.stem)
+            unit = block["units"].get(path.stem, "lib" if folder.endswith("lib") else path.stem)
             in_header = False
             for number, line in enumerate(path.read_text().splitlines(), start=1):
                 code = code_part(line)
@@ -183,6 +229,8 @@ def candidates():
                     continue
                 if INSTANCE.match(text) or "rst_n" in text:
                     continue
+                if block["skip_lines"] and block["skip_lines"].search(text):
+                    continue
                 operators = [name for name, function in OPERATORS if function(code)]
                 if not operators:
                     continue
@@ -190,9 +238,10 @@ def candidates():
                 target = ASSIGNMENT.match(CASE_LABEL.sub("", text))
                 base = re.split(r"[\[\s<=]", target.group("lhs").replace("assign ", ""))[0] if target else ""
                 condition = re.search(r"\bif\s*\(|\bcase\b|&&|\|\||==|!=|\?", text)
-                if condition or not target or CONTROL_TARGET.search(base):
+                own_control = block["control"] and block["control"].search(base)
+                if condition or not target or CONTROL_TARGET.search(base) or own_control:
                     kind = "control"
-                elif DATA_TARGET.search(base):
+                elif DATA_TARGET.search(base) or block["data"] and block["data"].search(base):
                     kind = "datapath"
                 else:
                     kind = "control"
@@ -207,40 +256,88 @@ def candidates():
 
 
 def read_table(table):
-    if not table.exists():
-        return []
+    """The rows, and the note lines between the title and the column names."""
     rows = []
+    notes = []
+    if not table.exists():
+        return rows, notes
     for line in table.read_text().splitlines():
+        if line.startswith("#") and line != HEADER:
+            notes.append(line)
         if not line or line.startswith("#") or line.startswith("id\t"):
             continue
         rows.append(dict(zip(COLUMNS, line.split("\t"))))
-    return rows
+    return rows, notes
 
 
-def write_table(table, rows):
-    lines = [HEADER, "\t".join(COLUMNS)]
+def write_table(table, rows, notes):
+    lines = [HEADER] + notes + ["\t".join(COLUMNS)]
     for row in rows:
         lines.append("\t".join(str(row[column]) for column in COLUMNS))
     table.write_text("\n".join(lines) + "\n")
 
 
+def split(pool, count, kinds, spread):
+    """Rows to draw for each (unit, class), or None if the pool is too small."""
+    if not spread:
+        if len(kinds) == 1:
+            return {(None, kinds[0]): count}
+        return {(None, kinds[0]): (count + 1) // 2, (None, kinds[1]): count // 2}
+
+    # an equal share per unit, the classes taken in turn
+    units = sorted({entry["unit"] for entry in pool})
+    have = {(unit, kind): sum(1 for entry in pool if entry["unit"] == unit and entry["class"] == kind)
+            for unit in units for kind in kinds}
+    plan = dict.fromkeys(have, 0)
+    for index in range(count):
+        plan[(units[index % len(units)], kinds[index % len(kinds)])] += 1
+
+    # A unit short of lines of one class trades rows with the next units in turn, so every unit
+    # keeps its share and the split between the classes holds.
+    turn = 0
+    for kind in kinds:
+        other = [item for item in kinds if item != kind]
+        for unit in units:
+            while plan[(unit, kind)] > have[(unit, kind)]:
+                givers = [name for name in units if plan[(name, kind)] < have[(name, kind)]
+                          and all(plan[(name, item)] > 0 for item in other)]
+                if not givers:
+                    return None
+                giver = min(givers, key=lambda name: (units.index(name) - turn) % len(units))
+                turn = units.index(giver) + 1
+                plan[(unit, kind)] -= 1
+                plan[(giver, kind)] += 1
+                for item in other:
+                    plan[(unit, item)] += 1
+                    plan[(giver, item)] -= 1
+    return plan
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="adapter",
+                        help="draw from this block's units")
     parser.add_argument("--count", type=int, default=30, help="lines to draw, half of them control")
-    parser.add_argument("--seed", type=int, default=FIRST_SEED)
+    parser.add_argument("--seed", type=int, help="default: the block's first seed")
     parser.add_argument("--add", action="store_true", help="append to the existing table")
     parser.add_argument("--kind", choices=["control", "datapath"], help="draw this class only")
+    parser.add_argument("--unit", help="draw from this unit only")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     parser.add_argument("--table", type=Path, default=TABLE)
     args = parser.parse_args()
 
-    pool = candidates()
+    block = BLOCKS[args.block]
+    seed = block["seed"] if args.seed is None else args.seed
+    pool = candidates(block)
+    if args.unit:
+        pool = [entry for entry in pool if entry["unit"] == args.unit]
     if args.list:
         for entry in pool:
-            print(f"{entry['class']:9} {entry['file']}:{entry['line']}: {entry['code'].strip()}")
+            print(f"{entry['class']:9} {entry['unit']:12} {entry['file']}:{entry['line']}: "
+                  f"{entry['code'].strip()}")
         return 0
 
-    rows = read_table(args.table)
+    rows, notes = read_table(args.table)
     if rows and not args.add:
         print("mutants.tsv exists; later draws only add rows (use --add with a new seed)",
               file=sys.stderr)
@@ -250,19 +347,23 @@ def main():
     taken = {(row["file"], row["old"]) for row in rows}
     pool = [entry for entry in pool if (entry["file"], entry["code"].strip()) not in taken]
 
-    rng = random.Random(args.seed)
+    rng = random.Random(seed)
+    kinds = [args.kind] if args.kind else ["control", "datapath"]
+    plan = split(pool, args.count, kinds, block["spread"])
+    if plan is None:
+        print(f"too few {' or '.join(kinds)} lines to draw {args.count}", file=sys.stderr)
+        return 1
     drawn = []
-    split = (("control", (args.count + 1) // 2), ("datapath", args.count // 2))
-    if args.kind:
-        split = ((args.kind, args.count),)
-    for kind, count in split:
-        group = [entry for entry in pool if entry["class"] == kind]
+    for (unit, kind), count in plan.items():
+        group = [entry for entry in pool
+                 if entry["class"] == kind and unit in (None, entry["unit"])]
         if len(group) < count:
             print(f"only {len(group)} {kind} lines to draw from", file=sys.stderr)
             return 1
         drawn += rng.sample(group, count)
 
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    first_id = next_id
     for entry in sorted(drawn, key=lambda item: (item["file"], item["line"])):
         choices = [(name, function(entry["code"])) for name, function in OPERATORS]
         name, variants = rng.choice([choice for choice in choices if choice[1]])
@@ -276,12 +377,18 @@ def main():
             "unit": entry["unit"],
             "class": entry["class"],
             "operator": name,
-            "test": DEFAULT_TEST.get(entry["unit"], "top stress"),
+            "test": block["tests"].get(entry["unit"], block["default_test"]),
             "status": "not run",
         })
         next_id += 1
 
-    write_table(args.table, rows)
+    if args.add:
+        command = f"draw.py --block {args.block} --add --seed {seed} --count {args.count}"
+        command += f" --kind {args.kind}" if args.kind else ""
+        command += f" --unit {args.unit}" if args.unit else ""
+        drawn_ids = f"m{first_id:02d} to m{next_id - 1:02d} were" if len(drawn) > 1 else f"m{first_id:02d} was"
+        notes.append(f"# {drawn_ids} drawn with {command}.")
+    write_table(args.table, rows, notes)
     print(f"{len(drawn)} rows added, {len(rows)} in the table")
     return 0
 

@@ -37,38 +37,61 @@ field() {
 # the list line of a test gives its plusargs
 test_line() {
   local bench=$1 name=$2
-  if [ "$bench" = top ]; then
-    grep -v -e '^\s*#' dv/tests.list | awk -v t="$name" '$1 == t {print; exit}'
-  else
-    grep -v -e '^\s*#' dv/unit/tests.list | awk -v b="$bench" -v t="$name" '$1 == b && $2 == t {$1 = ""; print; exit}'
-  fi
+  case "$bench" in
+    top)
+      grep -v -e '^\s*#' dv/tests.list | awk -v t="$name" '$1 == t {print; exit}'
+      ;;
+    arb | sys)
+      grep -v -e '^\s*#' "dv/$bench/tests.list" | awk -v t="$name" '$1 == t {print; exit}'
+      ;;
+    *)
+      grep -v -e '^\s*#' dv/unit/tests.list | awk -v b="$bench" -v t="$name" '$1 == b && $2 == t {$1 = ""; print; exit}'
+      ;;
+  esac
 }
 
 # one simulation of bench/name in the current folder; prints the status
 simulate() {
   local bench=$1 name=$2 log=$3
   local words files top params=() plusargs=()
+  local design=rtl/ptm_adapter.f
+  local checkers=(-f rtl/ptm_checkers.f)
   words=$(test_line "$bench" "$name")
   [ -n "$words" ] || { echo "no such test"; return; }
   # shellcheck disable=SC2086
   set -- $words
   shift
-  if [ "$bench" = top ]; then
-    files=(-f dv/tb.f)
-    top=ptm_tb_top
-  else
-    files=(-f "dv/unit/$bench/tb.f")
-    top=ptm_${bench}_tb
-  fi
+  case "$bench" in
+    top)
+      files=(-f dv/tb.f)
+      top=ptm_tb_top
+      ;;
+    arb)
+      files=(-f dv/arb/tb.f)
+      top=ptm_arb_tb
+      design=rtl/ptm_stack_arb.f
+      checkers=(-f rtl/ptm_arb_checkers.f)
+      ;;
+    sys)
+      files=(-f dv/sys/tb.f)
+      top=ptm_sys_tb
+      checkers=(-f rtl/ptm_checkers.f -f rtl/ptm_stack_arb.f -f rtl/ptm_arb_checkers.f)
+      ;;
+    *)
+      files=(-f "dv/unit/$bench/tb.f")
+      top=ptm_${bench}_tb
+      ;;
+  esac
   for word in "$@"; do
     case "$word" in
       +DLLP_W=*) params+=(--param "DLLP_W=${word#+DLLP_W=}") ;;
       +RANDOM_INIT) params+=(--random-init ptm_adapter) ;;
+      +RANDOM_INIT_ARB) params+=(--random-init ptm_stack_arb) ;;
     esac
     plusargs+=("$word")
   done
 
-  timeout "$limit" "$sim_run" -f rtl/ptm_adapter.f -f rtl/ptm_checkers.f "${files[@]}" \
+  timeout "$limit" "$sim_run" -f "$design" "${checkers[@]}" "${files[@]}" \
     --lib "$ref_lib" --top "$top" --seed "$seed" "${params[@]}" \
     "+TEST=$name" "+SEED=$seed" "${plusargs[@]}" >"$log" 2>&1
   local rc=$?
@@ -110,11 +133,12 @@ print(f"applied at line {index + 1}")
 # apply one row to a copy of rtl/ and run its test
 run_mutant() {
   local id=$1
-  local file line old new test bench name dir status
+  local file line old new unit test bench name dir status elab
   file=$(field "$id" 2)
   line=$(field "$id" 3)
   old=$(field "$id" 4)
   new=$(field "$id" 5)
+  unit=$(field "$id" 6)
   test=$(field "$id" 9)
   bench=${test%% *}
   name=${test#* }
@@ -126,11 +150,16 @@ run_mutant() {
     ln -s "$root/$link" "$dir/$link"
   done
 
+  # the arbiter's units elaborate under their own top
+  case "$unit" in
+    arb_*) elab=(--top ptm_stack_arb -f rtl/ptm_stack_arb.f -f rtl/ptm_arb_checkers.f) ;;
+    *) elab=(--top ptm_adapter -f rtl/ptm_adapter.f -f rtl/ptm_checkers.f) ;;
+  esac
+
   # the line may have moved; its text must still be there exactly once
   if ! python3 -c "$apply_script" "$dir/$file" "$line" "$old" "$new" >"$dir/apply.log" 2>&1; then
     status="line gone"
-  elif ! (cd "$dir" && slang --quiet --top ptm_adapter -f rtl/ptm_adapter.f -f rtl/ptm_checkers.f) \
-      >"$dir/build.log" 2>&1; then
+  elif ! (cd "$dir" && slang --quiet "${elab[@]}") >"$dir/build.log" 2>&1; then
     status="no build"
   elif [ "${MUTANT_DRY:-0}" = 1 ]; then
     status=$( [ -n "$(cd "$root" && test_line "$bench" "$name")" ] && echo "builds" || echo "no such test")
