@@ -2029,9 +2029,11 @@ Retrain, counted from the stack's entry into Active, and a partial DLLP is
 dropped when the stack leaves Active for Reset or the adapter's state enters
 Reset or LinkError. A DLLP is accepted at the edge after the one that samples
 its last beat, and counted in ``CNT_DLLP_IN`` whatever happens to it next. A
-DLLP whose accept edge comes when the stack no longer sees Active or Retrain,
-or at the edge of its stack's flush, is dropped instead and counted in
-``CNT_DLLP_FLUSH``.
+DLLP whose accept edge comes after the stack has left Active, so that
+``sN_pl_state_sts`` shows neither Active nor Retrain in the cycle before that
+edge, is dropped instead and counted in ``CNT_DLLP_FLUSH`` alone. A DLLP
+accepted at the very edge at which the stack leaves Active enters the queue
+and is flushed with it, so it is counted in both.
 In the cycle between, it is checked in this order:
 
 .. list-table::
