@@ -2,13 +2,15 @@ Known issues
 ============
 
 This list holds every failing test, missed target, unbuilt feature and known
-weakness of the block as it stands. A test named in ``dv/known_failing.list``
+weakness of the adapter and of the two-stack arbiter as they stand. The
+arbiter's own points are in the last section. A test named in ``dv/known_failing.list``
 is reported by ``make test`` but does not fail it.
 
 Failing tests
 -------------
 
-No test in the top-level or unit lists fails at its listed seed, and
+No test in the adapter's top-level or unit lists or in the arbiter's
+standalone or system lists fails at its listed seed, and
 ``dv/known_failing.list`` is empty.
 
 Sign-off
@@ -180,3 +182,40 @@ Verification
   count a fresh fill as a replacement.
 * Verilator inlines the whole top-level testbench into one function, so the
   coverage build compiles the generated model without optimization.
+
+
+Two-stack arbiter
+-----------------
+
+Design
+~~~~~~
+
+* DLLPs are not ordered with the message flits that open and close a
+  stack's session, because the adapter picks a DLLP into whichever flit
+  leaves next. A DLLP that a stack sends just after its session begins can
+  reach the far arbiter before the far end has taken the ACTIVE(N) that
+  opened the session, and is then dropped as one for a stack in Reset. A
+  DLLP sent just before a session ends can reach the far stack in the next
+  session. The specification states both, and the protocol layer's periodic
+  Update_FC refresh repairs the credit state. No test measures how often
+  either happens.
+* A stack never sees LinkError on ``sN_pl_state_sts``. The adapter's Reset
+  and LinkError take both virtual states to Reset at the edge at which the
+  stack would first see them, so a stack sees Reset in both cases.
+* The DLLP transmit check cycle runs the map lookup and then an 8-bit
+  compare of the rewritten byte 0 with the newest queue entry, two compares
+  in one stage. Synthesis meets the clock with it (see the README), but it
+  is the one place where the arbiter has more than one compare in a stage.
+
+Verification
+~~~~~~~~~~~~
+
+* The standalone bench compares every beat exactly with the reference
+  model, but it accepts the counters, ``ERR_STATUS`` and ``irq`` within
+  three edges of the model's value, so the edge at which each counter moves
+  is not checked.
+* The looped-system tests check counters for consistency between the two
+  ends and against the flits and DLLPs the stacks saw, not against a model
+  of each arbiter.
+* Counter saturation is not exercised, as for the adapter.
+
