@@ -154,6 +154,7 @@ the cycle it is on the other.
 | Replaceable DLLPs | never sent older than one the arbiter accepted from that stack | checked on every DLLP by the scoreboard and the queue checker; 721 replacements, 20 of them in the cycle the entry was taken, none stale | `make test TEST=arb_dllp_replace`, `TEST=stack_dllp_fresh` |
 | Looped system at a flit error rate of 1e-3, RTT 100: each stack's goodput | at least 85% of its error-free figure, nothing lost, duplicated, reordered or misrouted | 96.1% A to B and 93.5% B to A for each stack (seed 3), every flit and DLLP checked | `make test TEST=stack_storm SEED=3 BER=1e-3 RTT=100` |
 | The same while stack 1 is disabled and re-enabled at one end | stack 0 at least 85% | stack 0 103.9% A to B and 100.4% B to A (it takes stack 1's share while stack 1 is off), seed 3 | `make test TEST=stack_storm_toggle SEED=3 BER=1e-3 RTT=100` |
+| Planted one-line faults in the arbiter (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 30 of 30 caught | `make mutants` |
 | Per-stack handshake model | no error, under five minutes | no error, 3,957,244 states, 25 s | `make model` |
 
 ## Running
