@@ -2583,5 +2583,7 @@ Bits not listed read 0 and ignore writes.
      - ``ERR_MAP_REFUSED``
      - a refused map write
 
-A counter and its error bit change at the same edge, the edge after the
-event. ``irq`` follows ``ERR_STATUS & IRQ_EN`` one cycle later.
+A counter and its error bit change together, within three edges of the
+event, and the exact edge is not specified. Software reads counters once
+traffic has stopped. ``irq`` follows ``ERR_STATUS & IRQ_EN`` one cycle
+later.

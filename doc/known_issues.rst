@@ -211,11 +211,15 @@ Verification
 ~~~~~~~~~~~~
 
 * The standalone bench compares every beat exactly with the reference
-  model, but it accepts the counters, ``ERR_STATUS`` and ``irq`` within
-  three edges of the model's value, so the edge at which each counter moves
-  is not checked.
-* The looped-system tests check counters for consistency between the two
-  ends and against the flits and DLLPs the stacks saw, not against a model
-  of each arbiter.
+  model. The specification leaves the edge at which a counter moves open
+  within three edges of its event, and the bench accepts the counters,
+  ``ERR_STATUS`` and ``irq`` within that window.
+* The looped-system tests check each arbiter's counters against the
+  bench's own counts and across the link, and the handshake against a
+  reference of the specification's table. They do not run the arbiter's
+  cycle model, which the standalone bench uses.
+* A restored Optimized_Update_FC with bit 31 set cannot arise in the looped
+  system, because the far arbiter and both adapters drop such a DLLP before
+  it is sent. Only the standalone bench injects it.
 * Counter saturation is not exercised, as for the adapter.
 
