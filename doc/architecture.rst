@@ -551,3 +551,91 @@ Budgets
    * - Area
      - Eight 64 x 256 macros and roughly 60,000 cells, so the layout runs
        unit by unit or at reduced size.
+
+
+Two-stack arbiter
+-----------------
+
+``ptm_stack_arb`` sits on FDI in front of one adapter and shares it between
+two protocol stacks. It has five units joined by four interfaces, all
+defined in ``ptm_arb_pkg`` and ``rtl/if/ptm_arb_*_if.sv``:
+
+::
+
+   s0_lp_data ──► ptm_arb_ingress ──(ptm_arb_flit_if)──┐
+   s1_lp_data ──► ptm_arb_ingress ──(ptm_arb_flit_if)──┴─► ptm_arb_flit_tx ──► ad_lp_data
+   sN_lp_dllp ──► ptm_arb_dllp_tx ─────────────────────────────────────────► ad_lp_dllp
+   sN_pl_data, sN_pl_dllp ◄── ptm_arb_rx ◄── ad_pl_data, ad_pl_dllp
+                 │ messages (ptm_arb_msg_if)      ▲ grants
+                 ▼                                │
+                ptm_arb_ctrl (APB, counters, map rows, two ptm_arb_vlink)
+                 └── ptm_arb_cfg_if: states, flushes, weights, map rows to every unit
+
+The control unit owns every piece of configuration and state that more than
+one unit reads: the registered adapter state, each stack's virtual state and
+its flush pulse, the weights and the map rows, all on ``ptm_arb_cfg_if``.
+Every unit reports its counted events on ``ptm_arb_event_if``, and the
+control unit adds them into the counters one 32-bit saturating add per
+counter per cycle.
+
+Flit transmit
+~~~~~~~~~~~~~
+
+Each ingress is a buffer of four beats with its own read and write
+pointers. It accepts a beat while its stack sees Active and the buffer has
+room, and ``sN_pl_trdy`` comes from the occupancy after the edge, so a stack
+that sends a beat every cycle is never stalled while the transmit unit takes
+a flit every two cycles. The ingress offers ``flit_ready`` when beat 0 is at
+its head and beat 1 is held or is on the stack's port with ``sN_pl_trdy``
+high. That last term is the one path from an input port into the start
+decision, and it passes two gates before it steers the output multiplexer.
+
+``ptm_arb_flit_tx`` keeps the output register with the beat, the stack and
+whether it holds a message. At a start edge it loads beat 0 of an owed
+message or of the chosen data flit and writes the stack and message bits.
+While beat 0 waits for ``ad_pl_trdy`` the register's own flags select beat
+1 of the same flit, so the 1024-bit multiplexer sees the late grant only when
+the register is free. The weighted round robin keeps the turn, a flag for an
+ended turn, the turn's limit and a count. The preferred stack for a tie is
+taken from these flops, so only the two ``flit_ready`` inputs are late.
+
+Transmit DLLPs
+~~~~~~~~~~~~~~
+
+Each stack has a deserializer that collects 32 / ``DLLP_W`` beats. In the
+cycle after the last beat, the check stage looks the DLLP up in the map
+(``ptm_arb_map``, a priority search over 8 rows), rewrites byte 0 and
+compares the result with the newest entry of the stack's queue to decide a
+replacement. This stage holds the lookup and one 8-bit compare behind it,
+the only place in the arbiter with two compares in a stage, and synthesis
+meets the clock with it. The queue is four entries with head and tail
+pointers per stack. A single serializer takes a head in round robin and
+shifts it out on ``ad_lp_dllp``, and loads the next DLLP in the cycle its
+last beat leaves.
+
+Receive
+~~~~~~~
+
+Every beat from the adapter passes through one stage register, so beat 0
+waits there until beat 1 arrives in the next cycle. When it does, the pair
+is routed by the stack bit held from beat 0, and each beat is loaded into
+the owning stack's output register, two cycles after it was on
+``ad_pl_data``. A message flit goes to the control unit as a pulse in the
+cycle its beat 1 arrives, so the virtual state has changed by the time the
+next flit is routed. DLLPs are collected as on transmit, looked up with the
+map in restore mode in the cycle after their last beat, and loaded into a
+per-stack serializer. The adapter forwards at most one DLLP per
+32 / ``DLLP_W`` cycles, so a serializer is always free when its next DLLP
+arrives, and a checker asserts it.
+
+Virtual links
+~~~~~~~~~~~~~
+
+``ptm_arb_vlink`` holds the sent, got and RESET-owed flags of one stack and
+applies, in one cycle, a grant, then a received message, then the enable,
+with the adapter's Reset or LinkError overriding all three. It takes the
+adapter's state straight from ``ad_pl_state_sts``, as the start edges in
+the transmit unit do, so a message granted at the first start edge after
+link-up is not undone by the registered state that still shows Reset. The
+rules come from the Murphi model ``model/ptm_arb_link.m``, and the model's
+README lists the alternatives that it rejected.
