@@ -132,7 +132,7 @@
                        "the DLLPs seen going to the adapter");
           expect_count(side, stack, PTM_ARB_CNT_DLLP_IN,
                        port_dllps[side][stack] - port_dllp_boundary[side][stack],
-                       "the DLLPs the stack sent, less those accepted as it left Active");
+                       "the DLLPs the stack sent, less those due after it left Active");
           expect_relation(dllp_fates == port_dllps[side][stack] + port_dllp_partial[side][stack],
                           $sformatf("%s: %0d DLLPs sent and %0d partial, but %0d %s", name,
                                     port_dllps[side][stack], port_dllp_partial[side][stack],

@@ -37,9 +37,20 @@ module ptm_sys_stack_driver
   int dllp_serial;
   int dllp_beat;
   longint last_dllp_start = -1000;
-  longint last_dllp_done = -1000;
-  bit dllp_up;
   bit next_ofc;
+
+  // a DLLP whose last beat was sampled at the previous edge, waiting for its accept edge
+  typedef struct {
+    bit valid;
+    bit raw;
+    bit toggle;
+    bit ofc;
+    logic [31:0] word;
+    int serial;
+    longint last_beat;
+  } completed_t;
+
+  completed_t completed;
 
   initial begin
     lp_valid = 1'b0;
@@ -190,26 +201,39 @@ module ptm_sys_stack_driver
     end
   endfunction
 
-  // The reference decides what the arbiter must do with the DLLP, in the order of its checks.
   function automatic void dllp_done();
     port_dllps[SIDE][STACK]++;
-    if (dllp_toggle) port_ofc_change[SIDE][STACK]++;
-    else if (dllp_word == '0 || (dllp_is_ofc && dllp_word[31])) port_malformed[SIDE][STACK]++;
-    else if (dllp_raw) begin
-      int mapped = ptm_arb_ref_map_tx(map_model[SIDE], STACK, int'(dllp_is_ofc),
-                                      int'(dllp_word[7:0]));
+    completed = '{
+        valid: 1'b1,
+        raw: dllp_raw,
+        toggle: dllp_toggle,
+        ofc: dllp_is_ofc,
+        word: dllp_word,
+        serial: dllp_serial,
+        last_beat: cycle
+    };
+  endfunction
+
+  // The reference decides what the arbiter must do with the DLLP, in the order of its checks.
+  function automatic void dllp_accept();
+    if (completed.toggle) port_ofc_change[SIDE][STACK]++;
+    else if (completed.word == '0 || (completed.ofc && completed.word[31]))
+      port_malformed[SIDE][STACK]++;
+    else if (completed.raw) begin
+      int mapped = ptm_arb_ref_map_tx(map_model[SIDE], STACK, int'(completed.ofc),
+                                      int'(completed.word[7:0]));
       if (mapped < 0) port_unmapped[SIDE][STACK]++;
       else begin
-        raw_expected[SIDE].push_back({dllp_word[31:8], 8'(mapped)});
-        raw_expected_ofc[SIDE].push_back(dllp_is_ofc);
+        raw_expected[SIDE].push_back({completed.word[31:8], 8'(mapped)});
+        raw_expected_ofc[SIDE].push_back(completed.ofc);
         raw_expected_stack[SIDE].push_back(STACK);
       end
     end else begin
-      int slot = dllp_slot[SIDE][STACK][dllp_serial];
-      dllp_accepted[SIDE][STACK][dllp_serial] = 1'b1;
-      dllp_last_beat[SIDE][STACK][dllp_serial] = cycle;
-      if (dllp_mapped[SIDE][STACK][dllp_serial] < 0) port_unmapped[SIDE][STACK]++;
-      else if (slot >= 0) dllp_newest_slot[SIDE][STACK][slot] = dllp_serial;
+      int slot = dllp_slot[SIDE][STACK][completed.serial];
+      dllp_accepted[SIDE][STACK][completed.serial] = 1'b1;
+      dllp_last_beat[SIDE][STACK][completed.serial] = completed.last_beat;
+      if (dllp_mapped[SIDE][STACK][completed.serial] < 0) port_unmapped[SIDE][STACK]++;
+      else if (slot >= 0) dllp_newest_slot[SIDE][STACK][slot] = completed.serial;
     end
   endfunction
 
@@ -218,20 +242,22 @@ module ptm_sys_stack_driver
     if (dllp_rng == null) dllp_rng = new(longint'(seed) * 1000 + 350 + 10 * SIDE + STACK);
     if (!rst_n || !(state inside {LINK_ACTIVE, LINK_RETRAIN})) begin
       if (dllp_beat > 0 && rst_n) port_dllp_partial[SIDE][STACK]++;
-      // A DLLP accepted at or after the edge of the stack's flush counts as flushed, not in.
-      if (dllp_up && rst_n && cycle - last_dllp_done <= 2) port_dllp_boundary[SIDE][STACK]++;
-      dllp_up = 1'b0;
+      // The stack showed Reset in the cycle before the accept edge, so the arbiter drops the
+      // DLLP into CNT_DLLP_FLUSH alone. One accepted an edge earlier, as the stack left Active,
+      // was counted in CNT_DLLP_IN and is flushed from the queue.
+      if (completed.valid && rst_n) port_dllp_boundary[SIDE][STACK]++;
+      completed.valid = 1'b0;
       lp_dllp_valid <= offer_in_reset[SIDE][STACK];
       lp_dllp <= {DLLP_W{1'b1}};
       lp_dllp_ofc <= 1'b0;
       dllp_beat = 0;
     end else begin
-      dllp_up = 1'b1;
+      if (completed.valid) dllp_accept();
+      completed.valid = 1'b0;
       if (lp_dllp_valid) begin
         dllp_beat++;
         if (dllp_beat == DLLP_BEATS) begin
           dllp_done();
-          last_dllp_done = cycle;
           dllp_beat = 0;
         end
       end

@@ -155,12 +155,16 @@ module ptm_sys_stack_monitor
       if (pl_trdy === 1'b1 && state != LINK_ACTIVE)
         tb_error($sformatf("end %s: s%0d_pl_trdy high with state %0d", end_name(SIDE), STACK,
                            state));
-      if (!low_before && state != LINK_RESET && state != ad_state_before)
+      // the adapter's Reset and LinkError both reach the stack as Reset
+      if (state == LINK_ERROR)
+        tb_error($sformatf("end %s: s%0d_pl_state_sts shows LinkError", end_name(SIDE), STACK));
+      else if (!low_before && state != LINK_RESET && state != ad_state_before)
         tb_error($sformatf("end %s: s%0d_pl_state_sts %0d, the adapter showed %0d",
                            end_name(SIDE), STACK, state, ad_state_before));
-      if (pl_nio_req === 1'b1 && !ad_nio_before)
-        tb_error($sformatf("end %s: s%0d_pl_nio_req high without ad_pl_nio_req", end_name(SIDE),
-                           STACK));
+      if (pl_nio_req !== (ad_nio_before && state_before != LINK_RESET))
+        tb_error($sformatf("end %s: s%0d_pl_nio_req %b after ad_pl_nio_req %0d in %s",
+                           end_name(SIDE), STACK, pl_nio_req, ad_nio_before,
+                           state_name(state_before)));
     end
 
     // Flits come in beat pairs. The state shown in the cycle before beat 0 decides, and only a
@@ -191,7 +195,7 @@ module ptm_sys_stack_monitor
       if (dllp_beat == 0) begin
         dllp_is_ofc = pl_dllp_ofc;
         dllp_first = cycle;
-        if (state_before == LINK_RESET && state == LINK_RESET)
+        if (state_before == LINK_RESET)
           tb_error($sformatf("end %s: stack %0d got a DLLP while it showed Reset",
                              end_name(SIDE), STACK));
       end else if (pl_dllp_ofc != dllp_is_ofc)
