@@ -21,6 +21,18 @@ the link protocol and the transmit pipeline, and ``make mutants`` plants
 one-line faults in copies of the RTL and expects a named test to catch each
 one.
 
+The two-stack arbiter (``ptm_stack_arb``) has two benches of its own. The
+standalone bench (``ptm_arb_tb``) places the arbiter between two stack
+drivers and a model of the adapter's FDI, which also plays the far arbiter
+with its messages and traffic, and compares every port in every cycle with
+a C reference model of the arbiter. The looped system bench (``ptm_sys_tb``)
+joins two stacks per end, two arbiters and two adapters through the channel
+model. It checks that every flit and DLLP reaches the same-numbered stack at
+the far end exactly once and in order, and it follows each end's virtual
+link handshake from the ports. Each bench has a test list of its own, whose
+names begin with ``arb_`` and ``stack_``, and the arbiter's checkers are
+bound in both benches.
+
 
 Cover points
 ------------
@@ -51,17 +63,39 @@ takes. The DLLP store's module watches the stimulus, the pick port and
 ``nio_req``, and the bench checks the last two against its model in every
 cycle.
 
-``make coverage`` runs every test of both lists at one seed (``SEED``,
+The arbiter's cover points are in ``ptm_arb_tb_cover`` and
+``ptm_sys_cover``, bound into ``ptm_arb_tb`` and ``ptm_sys_tb``. Like the
+top-level module they watch the arbiters' ports, the adapters' FDI and
+testbench state only. Each keeps its own copy of the registers as written
+over APB (the map table, the enables and the weights), frames the flits and
+DLLPs on every port, and looks DLLPs up in its copy of the map as the
+arbiter does. The looped bench's module also follows the handshake flags of
+every stack (sent, got and RESET owed) from the message flits granted on
+``ad_lp_data``, those received on ``ad_pl_data``, the ``CTRL`` writes and
+the adapter's state, applied in the order the specification gives, and each
+handshake row's cover point is the event met in its state. Two cases are
+not visible at the ports. A full DLLP queue is covered by a read of a
+nonzero ``CNT_DLLP_FULL``, which the scoreboard checks against the model in
+that cycle, and a replacement at the edge that takes the newest entry is
+covered by the reference model's count of them.
+
+``make coverage`` runs every test of the four lists at one seed (``SEED``,
 default 1) and enforces this table. A list line with ``+SRAM_MACRO`` is built
 on the macro build, as in ``make test``, with the macro's simulation model
-and its scrambled read data between reads. The run fails, naming the row,
-when a row cannot be parsed, when its cover point is not in the build or was
-never hit, or when a test the row names is in no list or does not hit the
-cover point.
-A unit test is named with its bench (``retry nak_mid_replay``). Besides the
+and its scrambled read data between reads. ``+RANDOM_INIT`` and
+``+RANDOM_INIT_ARB`` give random initial values to the whole build, where
+``make test`` gives them to the adapter or the arbiter alone. The run
+fails, naming the row, when a row cannot be parsed, when its cover point is
+not in the build or was never hit, or when a test the row names is in no
+list or does not hit the cover point.
+A unit test is named with its bench (``retry nak_mid_replay``), and the
+arbiter's tests by name alone, because no name is in two lists. Besides the
 table, the coverage run keeps its own rules: every cover property of the
-benches and checkers is hit, and line and branch coverage of ``rtl/core`` and
-``rtl/lib`` reach 90 %.
+benches and checkers is hit, and line and branch coverage reach 90 % in each
+of two blocks. The adapter's block is ``rtl/core`` and ``rtl/lib``, measured
+on the top-level and unit benches only, although the looped system bench
+holds two adapters too. The arbiter's block is ``rtl/arb``, measured on its
+two benches.
 
 Row names follow the sources: B for the "Bad input" table of the
 specification, C for the corner cases of the requirements, R and P for the
@@ -71,6 +105,16 @@ the invariants and N for the cases added after the first plan. These are the
 timers at the edge and at their zero settings, the meetings of the replay
 timer and the Nak run, retry read data used only after its read, the skew of
 the link-up between the two ends, and CRC errors in SEQ and ACK_SEQ.
+
+The arbiter's rows have prefixes of two letters: AB for the bad inputs and
+mode changes in the specification's part on the arbiter, AL for its resets
+in mid-traffic, AF for the first cycle after a reset, AM for both
+``DLLP_W`` widths, AW for the shares of the weighted round robin, and AH for
+the rows of the virtual link table that a correct far end can bring about.
+A1 to A5 are the findings of the arbiter's design review. The three rows of
+the virtual link table that only a faulty far end brings about, a second
+ACTIVE(N), a RESET(N) while got is set and sent is clear, and an unknown
+code, are the bad messages of AB10 and AB11.
 
 
 .. list-table::
@@ -473,6 +517,282 @@ the link-up between the two ends, and CRC errors in SEQ and ACK_SEQ.
        whose last beat came at edge L
      - ``ptm_dllp_tx_tb.u_cover.pick_at_first_eligible_edge``
      - ``dllp_tx eligible_exact``, ``dllp_tx eligible_exact_w32``
+   * - AB1
+     - A DLLP from a stack that no map row takes
+     - ``ptm_arb_tb.u_cover.tx_dllp_unmapped``
+     - ``arb_bad_dllp``, ``arb_bad_dllp_w32``, ``arb_registers``
+   * - AB2
+     - A DLLP from the adapter that no map row takes
+     - ``ptm_arb_tb.u_cover.rx_dllp_unmapped``
+     - ``arb_bad_dllp``, ``arb_bad_dllp_w32``, ``arb_random``
+   * - AB3
+     - ``sN_lp_dllp_ofc`` changing between the beats of a DLLP (``DLLP_W`` 16
+       only)
+     - ``ptm_arb_tb.u_cover.tx_dllp_ofc_change``
+     - ``arb_bad_dllp``, ``arb_random``
+   * - AB4
+     - All-zero DLLP from a stack
+     - ``ptm_arb_tb.u_cover.tx_dllp_zero``
+     - ``arb_bad_dllp``, ``arb_bad_dllp_w32``, ``arb_registers``
+   * - AB5
+     - Optimized_Update_FC with bit 31 set from a stack
+     - ``ptm_arb_tb.u_cover.tx_dllp_ofc_bit31``
+     - ``arb_bad_dllp``, ``arb_bad_dllp_w32``
+   * - AB6
+     - A received DLLP that the map restores to all zero or to an
+       Optimized_Update_FC with bit 31 set
+     - ``ptm_arb_tb.u_cover.rx_dllp_restored_bad``
+     - ``arb_bad_dllp``, ``arb_bad_dllp_w32``
+   * - AB7
+     - A DLLP that finds its stack's queue full, seen as a nonzero
+       ``CNT_DLLP_FULL`` read
+     - ``ptm_arb_tb.u_cover.dllp_queue_full``
+     - ``arb_dllp_full``, ``arb_dllp_replace``
+   * - AB8
+     - A data flit from the adapter for a stack that shows Reset, that is of an
+       old session
+     - ``ptm_sys_tb.u_cover.rx_flit_stack_reset``
+     - ``stack_hs_t2``, ``stack_hs_t4``, ``stack_disable_one_end``
+   * - AB9
+     - A DLLP from the adapter whose row names a stack that shows Reset
+     - ``ptm_arb_tb.u_cover.rx_dllp_stack_reset``
+     - ``arb_rx_drop``, ``arb_disable``, ``arb_msg_bad``
+   * - AB10
+     - A message flit with an unknown code
+     - ``ptm_sys_tb.u_cover.msg_unknown_code``
+     - ``stack_hs_t17``
+   * - AB11
+     - A message that the state does not expect: ACTIVE(N) while got is set, or
+       RESET(N) while got is set and sent is clear
+     - ``ptm_sys_tb.u_cover.msg_unexpected``
+     - ``stack_hs_t17``
+   * - AB12
+     - Beat 0 from a stack with byte 0 bit 7 or 6 set
+     - ``ptm_arb_tb.u_cover.flit_bits_set``
+     - ``arb_stack_bits``, ``arb_random``
+   * - AB13
+     - A map write refused because a stack that the row names, before or after
+       the write, is Active
+     - ``ptm_arb_tb.u_cover.map_write_refused``
+     - ``arb_map_refused``, ``arb_random``
+   * - AB14
+     - ``WEIGHT`` written while flits of both stacks are in flight
+     - ``ptm_arb_tb.u_cover.weight_write_mid_traffic``
+     - ``arb_weight_change``, ``arb_random``
+   * - AB15
+     - An Active stack disabled at one end while the far end keeps it enabled,
+       then enabled again and Active at both ends
+     - ``ptm_sys_tb.u_cover.disable_one_end``
+     - ``stack_disable_one_end``, ``stack_hs_t6``
+   * - AB16
+     - An Active stack disabled at both ends in the same cycle
+     - ``ptm_sys_tb.u_cover.disable_both_ends``
+     - ``stack_disable_both_ends``, ``stack_map_refused``, ``stack_hs_t15``
+   * - AB17
+     - A stack disabled, enabled and disabled again at one end before it is
+       Active again
+     - ``ptm_sys_tb.u_cover.disable_twice``
+     - ``stack_disable_twice``
+   * - AB18
+     - An Active stack disabled while its flits pass its port both ways
+     - ``ptm_sys_tb.u_cover.disable_mid_traffic``
+     - ``stack_disable_one_end``, ``stack_hs_t6``, ``stack_hs_t14``
+   * - AB19
+     - An Active stack disabled between beat 0 and beat 1 of a flit at its port
+     - ``ptm_sys_tb.u_cover.disable_mid_flit``
+     - ``stack_disable_mid_flit``, ``stack_hs_t17``
+   * - AB20
+     - An Active stack disabled in the middle of a DLLP at its port (``DLLP_W``
+       16 only)
+     - ``ptm_sys_tb.u_cover.disable_mid_dllp``
+     - ``stack_disable_mid_dllp``
+   * - AB21
+     - The adapter enters Reset with flits in flight both ways
+     - ``ptm_arb_tb.u_cover.link_reset_mid_traffic``
+     - ``arb_link_reset``, ``arb_random``, ``arb_handshake``
+   * - AB22
+     - The adapter enters Retrain with flits in flight both ways
+     - ``ptm_arb_tb.u_cover.retrain_mid_traffic``
+     - ``arb_retrain``, ``arb_random``, ``arb_handshake``
+   * - AB23
+     - Reset of one end with flits in flight both ways
+     - ``ptm_sys_tb.u_cover.reset_b_mid_traffic``
+     - ``stack_reset_end``, ``stack_reset_delivery``
+   * - AB24
+     - Reset of one end between the two beats of a delivery, from the adapter
+       or to a stack
+     - ``ptm_sys_tb.u_cover.reset_in_delivery``
+     - ``stack_reset_delivery``
+   * - AB25
+     - APB access in the first cycle after ``rst_n`` rises
+     - ``ptm_arb_tb.u_cover.apb_after_reset``
+     - ``arb_reset``, ``arb_reset_init``
+   * - AB26
+     - Beat 0 from the adapter whose beat 1 does not follow in the next cycle
+     - ``ptm_arb_tb.u_cover.rx_lone_beat0``
+     - ``arb_msg_bad``
+   * - A1
+     - A stack disabled at one end while Active at both, and the far end's
+       stack shows Reset while the far end keeps it enabled
+     - ``ptm_sys_tb.u_cover.far_follows_disable``
+     - ``stack_disable_one_end``, ``stack_hs_t6``
+   * - A2
+     - A replaceable DLLP accepted at the edge at which the newest entry of its
+       queue, of the same byte 0 and kind, is taken, so it joins the tail
+     - ``ptm_arb_tb.u_cover.dllp_replaced_at_take``
+     - ``arb_dllp_replace``
+   * - A3
+     - An all-zero DLLP from a stack whose map row would rewrite byte 0 to a
+       nonzero value
+     - ``ptm_arb_tb.u_cover.tx_dllp_zero_mapped_nonzero``
+     - ``arb_bad_dllp``, ``arb_bad_dllp_w32``, ``arb_registers``
+   * - A4
+     - Reset of one end while both stacks are Active at both ends, and both
+       stacks of the far end show Reset
+     - ``ptm_sys_tb.u_cover.far_follows_reset``
+     - ``stack_reset_end``, ``stack_reset_delivery``
+   * - A5
+     - Reset of one end between the two beats of a delivery
+     - ``ptm_sys_tb.u_cover.reset_in_delivery``
+     - ``stack_reset_delivery``
+   * - AL1
+     - Reset of end A alone, with flits in flight both ways
+     - ``ptm_sys_tb.u_cover.reset_a_mid_traffic``
+     - ``stack_reset_end``
+   * - AL2
+     - Reset of end B alone, with flits in flight both ways
+     - ``ptm_sys_tb.u_cover.reset_b_mid_traffic``
+     - ``stack_reset_end``, ``stack_reset_delivery``
+   * - AL3
+     - ``rst_n`` of the arbiter with flits in flight both ways
+     - ``ptm_arb_tb.u_cover.reset_mid_traffic``
+     - ``arb_reset``, ``arb_reset_init``
+   * - AL4
+     - Link Reset with flits in flight both ways
+     - ``ptm_arb_tb.u_cover.link_reset_mid_traffic``
+     - ``arb_link_reset``, ``arb_random``
+   * - AL5
+     - LinkError with flits in flight both ways
+     - ``ptm_sys_tb.u_cover.link_error_mid_traffic``
+     - ``stack_link_reset``, ``stack_hs_t10``, ``stack_hs_t14``
+   * - AL6
+     - Retrain with flits in flight both ways
+     - ``ptm_sys_tb.u_cover.retrain_mid_traffic``
+     - ``stack_retrain``, ``stack_hs_t12``
+   * - AL7
+     - One stack disabled at one end with its flits in flight both ways
+     - ``ptm_sys_tb.u_cover.disable_mid_traffic``
+     - ``stack_disable_one_end``, ``stack_hs_t6``
+   * - AF1
+     - APB access in the first cycle after ``rst_n`` of the arbiter rises
+     - ``ptm_arb_tb.u_cover.apb_after_reset``
+     - ``arb_reset``, ``arb_reset_init``
+   * - AF2
+     - APB access to the arbiter of end A in the first cycle after its
+       ``rst_n`` rises
+     - ``ptm_sys_tb.u_cover.apb_after_reset_a``
+     - ``stack_reset_end``
+   * - AF3
+     - APB access to the arbiter of end B in the first cycle after its
+       ``rst_n`` rises
+     - ``ptm_sys_tb.u_cover.apb_after_reset_b``
+     - ``stack_reset_end``
+   * - AM1
+     - ``DLLP_W`` 16: DLLPs of the two stacks back to back on ``ad_lp_dllp``
+     - ``ptm_arb_tb.u_cover.g_w16.merge_back_to_back``
+     - ``arb_dllp_rate``, ``arb_random``, ``arb_smoke``
+   * - AM2
+     - ``DLLP_W`` 32: DLLPs of the two stacks back to back on ``ad_lp_dllp``
+     - ``ptm_arb_tb.u_cover.g_w32.merge_back_to_back``
+     - ``arb_dllp_rate_w32``, ``arb_random_w32``, ``arb_bad_dllp_w32``
+   * - AM3
+     - ``DLLP_W`` 16: every stack of both ends takes a flit and a DLLP
+     - ``ptm_sys_tb.u_cover.g_w16.all_stacks_delivered``
+     - ``stack_smoke``, ``stack_storm``, ``stack_retrain``
+   * - AM4
+     - ``DLLP_W`` 32: every stack of both ends takes a flit and a DLLP
+     - ``ptm_sys_tb.u_cover.g_w32.all_stacks_delivered``
+     - ``stack_w32``
+   * - AW1
+     - Weights 1:1: one flit of stack 0 between flits of stack 1, all at the
+       full rate
+     - ``ptm_arb_tb.u_cover.share_1_1``
+     - ``arb_share_1_1``, ``arb_throughput_both``
+   * - AW2
+     - Weights 3:1: three flits of stack 0 between flits of stack 1, all at the
+       full rate
+     - ``ptm_arb_tb.u_cover.share_3_1``
+     - ``arb_share_3_1``
+   * - AW3
+     - Weights 15:1: fifteen flits of stack 0 between flits of stack 1, all at
+       the full rate
+     - ``ptm_arb_tb.u_cover.share_15_1``
+     - ``arb_share_15_1``, ``arb_weight_change``
+   * - AH1
+     - RESET owed, message grant: RESET(N) sent
+     - ``ptm_sys_tb.u_cover.hs_reset_granted``
+     - ``stack_disable_one_end``, ``stack_hs_t1``, ``stack_hs_t6``
+   * - AH2
+     - Enabled, sent clear, no RESET owed, message grant: ACTIVE(N) sent
+     - ``ptm_sys_tb.u_cover.hs_active_granted``
+     - ``stack_smoke``, ``stack_hs_t11``, ``stack_hs_t13``
+   * - AH3
+     - Enabled, sent clear, enable cleared before the grant: the ACTIVE(N) is
+       withdrawn
+     - ``ptm_sys_tb.u_cover.hs_active_withdrawn``
+     - ``stack_hs_t13``
+   * - AH4
+     - Active, enable cleared: RESET(N) owed
+     - ``ptm_sys_tb.u_cover.hs_disable_active``
+     - ``stack_disable_one_end``, ``stack_hs_t6``, ``stack_hs_t14``
+   * - AH5
+     - Sent set, got clear, enable cleared: our ACTIVE(N) stands
+     - ``ptm_sys_tb.u_cover.hs_disable_waiting``
+     - ``stack_hs_t1``, ``stack_hs_t3``, ``stack_hs_t4``
+   * - AH6
+     - Sent set, got clear, no RESET owed, enable set again: no change
+     - ``ptm_sys_tb.u_cover.hs_reenable_waiting``
+     - ``stack_hs_t3``
+   * - AH7
+     - RESET owed, enable set again: RESET(N), then ACTIVE(N)
+     - ``ptm_sys_tb.u_cover.hs_reenable_reset_owed``
+     - ``stack_hs_t6``, ``stack_hs_t7``
+   * - AH8
+     - Got clear, enabled, ACTIVE(N) received: got set
+     - ``ptm_sys_tb.u_cover.hs_active_rx_enabled``
+     - ``stack_smoke``, ``stack_hs_t11``
+   * - AH9
+     - Got clear, sent set, enable clear, ACTIVE(N) received: RESET(N) owed
+     - ``ptm_sys_tb.u_cover.hs_active_rx_sent``
+     - ``stack_hs_t1``, ``stack_hs_t2``, ``stack_hs_t4``
+   * - AH10
+     - Got clear, sent clear, enable clear, ACTIVE(N) received: held
+     - ``ptm_sys_tb.u_cover.hs_active_rx_held``
+     - ``stack_hs_t10``, ``stack_hs_t3``, ``stack_disable_one_end``
+   * - AH11
+     - Active, RESET(N) received: Reset, and a new ACTIVE(N) if enabled
+     - ``ptm_sys_tb.u_cover.hs_reset_rx_active``
+     - ``stack_disable_one_end``, ``stack_hs_t6``, ``stack_hs_t8``
+   * - AH12
+     - Got clear, RESET(N) received: ignored, as it crossed our own
+     - ``ptm_sys_tb.u_cover.hs_reset_rx_crossed``
+     - ``stack_hs_t5``, ``stack_hs_t15``
+   * - AH13
+     - The adapter enters Reset or LinkError while a flag of a stack is set
+     - ``ptm_sys_tb.u_cover.hs_link_down``
+     - ``stack_link_reset``, ``stack_hs_t10``, ``stack_hs_t14``
+   * - AH14
+     - The adapter enters Retrain while a stack is Active
+     - ``ptm_sys_tb.u_cover.hs_retrain``
+     - ``stack_retrain``, ``stack_hs_t12``, ``stack_hs_t13``
+   * - AH15
+     - Active, data flit received during Retrain: delivered
+     - ``ptm_sys_tb.u_cover.hs_deliver_in_retrain``
+     - ``stack_retrain``, ``stack_hs_t12``
+   * - AH16
+     - Not Active, data flit received: dropped
+     - ``ptm_sys_tb.u_cover.rx_flit_stack_reset``
+     - ``stack_hs_t2``, ``stack_hs_t4``
 
 Every row is hit by the tests it names in ``make coverage``. The cases that
 the table cannot show, because no test makes them or the ports cannot reach

@@ -44,10 +44,6 @@ module ptm_arb_tb_cover
   // flits that start back to back at the adapter's full rate are this far apart
   localparam int FULL_RATE_CYCLES = 2;
 
-  // register offsets as the specification gives them
-  localparam logic [11:0] ADDR_CTRL = 12'h004;
-  localparam logic [11:0] ADDR_WEIGHT = 12'h014;
-  localparam logic [11:0] ADDR_MAP = 12'h080;
 
   typedef enum int {
     EV_TX_UNMAPPED,
@@ -195,8 +191,9 @@ module ptm_arb_tb_cover
 
   // APB access that completes at this edge
   function automatic void apb_access();
-    bit in_map = paddr >= ADDR_MAP && paddr < ADDR_MAP + 4 * MAP_ROWS && paddr[1:0] == 2'b00;
-    int row = int'((paddr - ADDR_MAP) >> 2);
+    bit in_map = paddr >= ARB_REG_MAP_BASE && paddr < ARB_REG_MAP_BASE + 4 * MAP_ROWS &&
+        paddr[1:0] == 2'b00;
+    int row = int'((paddr - ARB_REG_MAP_BASE) >> 2);
     if (!rst_previous) raised[EV_APB_AFTER_RESET] = 1'b1;
     if (!pwrite) begin
       for (int stack = 0; stack < 2; stack++)
@@ -212,7 +209,7 @@ module ptm_arb_tb_cover
     end
     if (pslverr) return;
     if (in_map) map[row] = with_lanes(map[row], pwdata, pstrb);
-    if (paddr == ADDR_WEIGHT) begin
+    if (paddr == 12'(ARB_REG_WEIGHT)) begin
       for (int stack = 0; stack < 2; stack++)
         if (pstrb[stack]) weight[stack] = pwdata[8*stack+:4] == 4'd0 ? 4'd1 : pwdata[8*stack+:4];
       if (since_stack_flit[0] < IN_FLIGHT_CYCLES && since_stack_flit[1] < IN_FLIGHT_CYCLES)
@@ -303,7 +300,8 @@ module ptm_arb_tb_cover
           stack_second[stack] = !stack_second[stack];
         end
         if (down(ad_pl_state_sts)) stack_dllp_beat[stack] = 0;
-        if (s_lp_dllp_valid[stack] && s_pl_state_sts[stack] inside {LINK_ACTIVE, LINK_RETRAIN}) begin
+        if (s_lp_dllp_valid[stack] &&
+            s_pl_state_sts[stack] inside {LINK_ACTIVE, LINK_RETRAIN}) begin
           if (stack_dllp_beat[stack] == 0) begin
             stack_dllp_value[stack] = '0;
             stack_dllp_ofc[stack] = s_lp_dllp_ofc[stack];

@@ -5,10 +5,23 @@ import os
 import re
 import sys
 
-MEASURED = re.compile(r"rtl/(core|lib)/[^/]+\.sv$")
+# Each block is measured on the benches that test it. The looped system bench holds the adapter
+# too, but the adapter's figures come from its own benches alone.
+BLOCKS = (
+    {"name": "adapter", "title": "rtl/core and rtl/lib",
+     "source": re.compile(r"rtl/(core|lib)/[^/]+\.sv$"),
+     "measured_by": lambda bench: bench not in ("arb", "sys")},
+    {"name": "arbiter", "title": "rtl/arb",
+     "source": re.compile(r"rtl/arb/[^/]+\.sv$"),
+     "measured_by": lambda bench: bench in ("arb", "sys")},
+)
 ARMS = ("if", "elsif", "else", "case", "cond_then", "cond_else")
 POINT = re.compile(r"C '(.*)' (\d+)$")
-TEST_LISTS = ("dv/tests.list", "dv/unit/tests.list")
+VARIANT = re.compile(r"(_w\d+)?(_macro)?$")
+# test lists, and whether the plan names their tests with the bench
+TEST_LISTS = (("dv/tests.list", False), ("dv/unit/tests.list", True), ("dv/arb/tests.list", False),
+              ("dv/sys/tests.list", False))
+PLAIN_BENCHES = ("top", "arb", "sys")
 PLAN_COVER = re.compile(r"``([A-Za-z_][\w.\[\]]*)``$")
 PLAN_TEST = re.compile(r"``([a-z0-9_]+(?: [a-z0-9_]+)?)``$")
 
@@ -44,13 +57,28 @@ def source_lines(span, first):
     return frozenset(line for line in lines if line >= first)
 
 
+def bench_of(path):
+    """The bench of a data file named after its build, bench[_wN][_macro][.test].dat."""
+    variant = os.path.basename(path)[:-len(".dat")].partition(".")[0]
+    return VARIANT.sub("", variant)
+
+
+def block_of(source):
+    for block in BLOCKS:
+        if block["source"].search(source):
+            return block
+    return None
+
+
 def read_points(paths):
-    """Points of rtl/core and rtl/lib, summed over instances and builds, and cover points."""
+    """Points of each block from its own benches, summed over instances and builds, and cover
+    points."""
     points = collections.Counter()
     cover = collections.Counter()
     named = collections.Counter()
     for path in paths:
         ranks = collections.defaultdict(list)
+        bench = bench_of(path)
         try:
             content = open(path).read().split("\n")
         except OSError:
@@ -76,7 +104,8 @@ def read_points(paths):
             if page.startswith("v_covergroup"):
                 cover[(source, at, fields.get("h", label))] += hits
                 continue
-            if not MEASURED.search(source) or kind not in ("line", "branch"):
+            block = block_of(source)
+            if not block or not block["measured_by"](bench) or kind not in ("line", "branch"):
                 continue
             if label != "block" and label not in ARMS:
                 stop(f"{path}:{number}: point of unknown kind {label}")
@@ -101,9 +130,9 @@ def read_runs(folder):
     for name in names:
         if not name.endswith(".dat"):
             continue
-        variant, _, test = name[:-len(".dat")].partition(".")
-        bench = re.sub(r"(_w\d+)?(_macro)?$", "", variant)
-        key = test if bench == "top" else f"{bench} {test}"
+        test = name[:-len(".dat")].partition(".")[2]
+        bench = bench_of(name)
+        key = test if bench in PLAIN_BENCHES else f"{bench} {test}"
         hits = runs.setdefault(key, collections.Counter())
         for number, line in enumerate(open(os.path.join(folder, name)), 1):
             match = POINT.match(line.rstrip("\n"))
@@ -116,9 +145,9 @@ def read_runs(folder):
 
 
 def listed_tests():
-    """Top-level tests by name and unit tests as bench and name, as the plan names them."""
+    """Unit tests as bench and name, the others by name, as the plan names them."""
     tests = set()
-    for path in TEST_LISTS:
+    for path, with_bench in TEST_LISTS:
         try:
             lines = open(path).read().split("\n")
         except OSError:
@@ -127,7 +156,10 @@ def listed_tests():
             words = line.split()
             if not words or words[0].startswith("#"):
                 continue
-            tests.add(words[0] if path == TEST_LISTS[0] else " ".join(words[:2]))
+            name = " ".join(words[:2]) if with_bench else words[0]
+            if name in tests:
+                stop(f"{path}: test {name} is in another list too, so the plan cannot name it")
+            tests.add(name)
     return tests
 
 
@@ -217,8 +249,9 @@ def main():
     rules = read_exclusions(exclusion_path)
     points, cover, named = read_points(sys.argv[6:])
     runs = read_runs(runs_folder)
-    if not points:
-        stop("no line or branch points of rtl/core or rtl/lib in the data")
+    for block in BLOCKS:
+        if not any(block_of(key[0]) is block for key in points):
+            stop(f"no line or branch points of {block['title']} in the data")
 
     def rule_for(source, line):
         for rule in rules:
@@ -244,7 +277,8 @@ def main():
             line_state[(source, line)] = line_state.get((source, line), True) and hits > 0
 
     excluded = []
-    totals = collections.defaultdict(lambda: {"lines": [0, 0], "branches": [0, 0]})
+    totals = {block["name"]: collections.defaultdict(
+        lambda: {"lines": [0, 0], "branches": [0, 0]}) for block in BLOCKS}
     misses = collections.defaultdict(set)
 
     def count(source, line, group, covered, what):
@@ -253,9 +287,10 @@ def main():
             rule["used"] += 1
             excluded.append((source, line, what, covered, rule))
             return
+        block_totals = totals[block_of(source)["name"]]
         for name in (source, "overall"):
-            totals[name][group][0] += covered
-            totals[name][group][1] += 1
+            block_totals[name][group][0] += covered
+            block_totals[name][group][1] += 1
         if not covered:
             misses[source].add((line, what))
 
@@ -275,12 +310,16 @@ def main():
         lines = texts[source]
         return lines[line - 1].strip() if 0 < line <= len(lines) else ""
 
-    report = [f"{'file':34} {'lines':>20} {'branches':>20}"]
-    for name in sorted(totals, key=lambda n: (n == "overall", n)):
-        lines, arms = totals[name]["lines"], totals[name]["branches"]
-        report.append(f"{name:34} {lines[0]:6}/{lines[1]:<6} {percent(*lines):5.1f}% "
-                      f"{arms[0]:6}/{arms[1]:<6} {percent(*arms):5.1f}%")
-    report += ["", "excluded:"]
+    report = []
+    for block in BLOCKS:
+        block_totals = totals[block["name"]]
+        report += [f"{block['title']}:", f"{'file':34} {'lines':>20} {'branches':>20}"]
+        for name in sorted(block_totals, key=lambda n: (n == "overall", n)):
+            lines, arms = block_totals[name]["lines"], block_totals[name]["branches"]
+            report.append(f"{name:34} {lines[0]:6}/{lines[1]:<6} {percent(*lines):5.1f}% "
+                          f"{arms[0]:6}/{arms[1]:<6} {percent(*arms):5.1f}%")
+        report.append("")
+    report.append("excluded:")
     for rule in rules:
         taken = [item for item in excluded if item[4] is rule]
         lines = [item for item in taken if item[2] == "line"]
@@ -307,14 +346,15 @@ def main():
     print(text, end="")
 
     result = 0
-    overall = totals["overall"]
-    for group in ("lines", "branches"):
-        if not overall[group][1]:
-            stop(f"no {group} left to measure")
-        figure = percent(*overall[group])
-        verdict = "meets" if figure >= target else "misses"
-        print(f"{group}: {figure:.1f}% {verdict} the {target:g}% target")
-        result |= figure < target
+    for block in BLOCKS:
+        overall = totals[block["name"]]["overall"]
+        for group in ("lines", "branches"):
+            if not overall[group][1]:
+                stop(f"no {group} of {block['title']} left to measure")
+            figure = percent(*overall[group])
+            verdict = "meets" if figure >= target else "misses"
+            print(f"{block['title']} {group}: {figure:.1f}% {verdict} the {target:g}% target")
+            result |= figure < target
     for rule in rules:
         if not rule["used"]:
             print(f"exclusion {rule['file']} {rule['first']}-{rule['last']} matches no point")

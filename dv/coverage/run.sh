@@ -18,21 +18,27 @@ for tool in verilator verilator_coverage gcc python3; do
   command -v "$tool" >/dev/null || fail "$tool is not installed"
 done
 [ -f "$exclusions" ] || fail "$exclusions is missing"
-rm -rf "$build/runs" "$build/annotated" "$build/merge.log"
-mkdir -p "$build/runs" "$build/annotated"
+rm -rf "$build/runs" "$build/annotated" "$build/annotated_arb" "$build/merge.log" \
+  "$build/annotate.log"
+mkdir -p "$build/runs" "$build/annotated" "$build/annotated_arb"
 
 # reference model
 model_objects=()
 for source in dv/model/*.c; do
   object="$build/$(basename "${source%.c}").o"
   gcc -O2 -fPIC -Isw -Idv/model -c "$source" -o "$object" || fail "reference model does not compile"
-  model_objects+=("$PWD/$object")
+  case "$object" in
+    /*) model_objects+=("$object") ;;
+    *) model_objects+=("$PWD/$object") ;;
+  esac
 done
 
 # one line of a list as: bench name plusargs
 list_tests() {
   grep -v -e '^\s*#' -e '^\s*$' dv/tests.list | sed 's/^/top /'
   grep -v -e '^\s*#' -e '^\s*$' dv/unit/tests.list
+  grep -v -e '^\s*#' -e '^\s*$' dv/arb/tests.list | sed 's/^/arb /'
+  grep -v -e '^\s*#' -e '^\s*$' dv/sys/tests.list | sed 's/^/sys /'
 }
 
 # a bench is built once per DLLP width and RAM build that its tests ask for, as
@@ -58,26 +64,38 @@ done <<<"$tests" | sort -u)
 # Verilator inlines every task of the top testbench into one coroutine of about 160,000 lines
 # of C++, which gcc does not finish optimizing in reasonable time, so we compile unoptimized.
 build_variant() {
-  local variant=$1 design=rtl/ptm_adapter.f bench files top params=()
+  local variant=$1 bench top params=()
+  local design=(-f rtl/ptm_adapter.f -f rtl/ptm_checkers.f)
   bench=${variant%_macro}
   # +SRAM_MACRO lines run on the macro build, as in the test run
-  [ "$bench" != "$variant" ] && design=rtl/ptm_adapter_macro.f
+  [ "$bench" != "$variant" ] && design=(-f rtl/ptm_adapter_macro.f -f rtl/ptm_checkers.f)
   case "$bench" in
     *_w[0-9]*)
       params+=("-GDLLP_W=${bench##*_w}")
       bench=${bench%_w[0-9]*}
       ;;
   esac
-  if [ "$bench" = top ]; then
-    files=dv/tb.f
-    top=ptm_tb_top
-  else
-    files=dv/unit/$bench/tb.f
-    top=ptm_${bench}_tb
-  fi
+  case "$bench" in
+    top)
+      design+=(-f dv/tb.f)
+      top=ptm_tb_top
+      ;;
+    arb)
+      design=(-f rtl/ptm_stack_arb.f -f rtl/ptm_arb_checkers.f -f dv/arb/tb.f)
+      top=ptm_arb_tb
+      ;;
+    sys)
+      design+=(-f rtl/ptm_stack_arb.f -f rtl/ptm_arb_checkers.f -f dv/sys/tb.f)
+      top=ptm_sys_tb
+      ;;
+    *)
+      design+=(-f "dv/unit/$bench/tb.f")
+      top=ptm_${bench}_tb
+      ;;
+  esac
   verilator --binary --timing --assert --coverage-line --coverage-user \
     -Wno-fatal -Wno-lint -Wno-style --top-module "$top" "${params[@]}" \
-    -f "$design" -f rtl/ptm_checkers.f -f "$files" "${model_objects[@]}" \
+    "${design[@]}" "${model_objects[@]}" \
     -LDFLAGS -lz -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --build-jobs "$jobs" \
     -Mdir "$build/$variant" -o sim >"$build/$variant.build.log" 2>&1
 }
@@ -108,7 +126,7 @@ run_one() {
   [ -n "${RTT:-}" ] && extra+=("+RTT=$RTT")
   for word in "$@"; do
     case "$word" in
-      +RANDOM_INIT) plusargs+=(+verilator+rand+reset+2) ;;
+      +RANDOM_INIT | +RANDOM_INIT_ARB) plusargs+=(+verilator+rand+reset+2) ;;
     esac
   done
   local log=$build/runs/${bench}_$name.log
@@ -137,8 +155,10 @@ failed=$(grep -c '^FAIL' <<<"$results")
 echo "tests: $passed passed, $failed failed"
 [ "$passed" -gt 0 ] || fail "no test passed"
 
-# merge per build, then all together for the annotated sources
+# merge per build, then per block for the annotated sources
 variant_data=()
+adapter_data=()
+arbiter_data=()
 for variant in $variants; do
   runs=("$build/runs/$variant".*.dat)
   if [ ! -f "${runs[0]}" ]; then
@@ -148,17 +168,33 @@ for variant in $variants; do
   verilator_coverage --write "$build/$variant.dat" "${runs[@]}" >>"$build/merge.log" 2>&1 ||
     fail "the coverage data of $variant do not merge, see $build/merge.log"
   variant_data+=("$build/$variant.dat")
+  case "$variant" in
+    arb | arb_* | sys | sys_*) arbiter_data+=("$build/$variant.dat") ;;
+    *) adapter_data+=("$build/$variant.dat") ;;
+  esac
 done
-verilator_coverage --write "$build/merged.dat" "${variant_data[@]}" >>"$build/merge.log" 2>&1 ||
-  fail "the coverage data do not merge, see $build/merge.log"
-verilator_coverage --annotate "$build/annotated" --annotate-all --annotate-min 1 --annotate-points \
-  "$build/merged.dat" >"$build/annotate.log" 2>&1 ||
-  fail "the coverage data do not annotate, see $build/annotate.log"
+# each block's sources annotated from the benches that measure it
+for block in adapter arbiter; do
+  if [ "$block" = adapter ]; then
+    data=("${adapter_data[@]}")
+    folder=$build/annotated
+  else
+    data=("${arbiter_data[@]}")
+    folder=$build/annotated_arb
+  fi
+  [ "${#data[@]}" -gt 0 ] || fail "no coverage data of the $block"
+  verilator_coverage --write "$build/merged_$block.dat" "${data[@]}" >>"$build/merge.log" 2>&1 ||
+    fail "the coverage data of the $block do not merge, see $build/merge.log"
+  verilator_coverage --annotate "$folder" --annotate-all --annotate-min 1 --annotate-points \
+    "$build/merged_$block.dat" >>"$build/annotate.log" 2>&1 ||
+    fail "the coverage data of the $block do not annotate, see $build/annotate.log"
+done
 
 python3 dv/coverage/figures.py "$exclusions" 90 "$build/summary.txt" doc/test_plan.rst "$build/runs" \
   "${variant_data[@]}"
 result=$?
-echo "annotated sources: $build/annotated, summary: $build/summary.txt"
+echo "annotated sources: $build/annotated (adapter), $build/annotated_arb (arbiter)," \
+  "summary: $build/summary.txt"
 if [ "$failed" -gt 0 ]; then
   echo "coverage: $failed tests failed, so the figures above leave them out"
   exit 1

@@ -31,9 +31,9 @@ module ptm_sys_cover
   localparam int DLLP_BEATS = 32 / DLLP_W;
   // the arbiter's APB port of an end is 2 * end + 1
   localparam int ARBITER_PORT = 1;
-  localparam logic [11:0] ADDR_CTRL = 12'h004;
-  localparam logic [7:0] CODE_ACTIVE = 8'h01;
-  localparam logic [7:0] CODE_RESET = 8'h02;
+  localparam logic [11:0] ADDR_CTRL = 12'(ptm_sys_pkg::PTM_ARB_CTRL);
+  localparam logic [7:0] CODE_ACTIVE = 8'(ptm_sys_pkg::PTM_ARB_MSG_ACTIVE);
+  localparam logic [7:0] CODE_RESET = 8'(ptm_sys_pkg::PTM_ARB_MSG_RESET);
   // a transfer this recent counts as traffic in flight
   localparam int IN_FLIGHT_CYCLES = 32;
   // a reset this recent explains the link going down
