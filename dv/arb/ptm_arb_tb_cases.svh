@@ -762,7 +762,7 @@ task automatic run_case(string test);
     "arb_latency", "arb_latency_w32": case_latency();
     "arb_dllp_rate", "arb_dllp_rate_w32": case_dllp_rate();
     "arb_dllp_replace": case_dllp_replace();
-    "arb_dllp_full": case_dllp_full();
+    "arb_dllp_full", "arb_dllp_full_w32": case_dllp_full();
     "arb_bad_dllp", "arb_bad_dllp_w32": case_bad_dllp();
     "arb_stack_bits": case_stack_bits();
     "arb_map_refused": case_map_refused();
