@@ -16,8 +16,9 @@ standalone or system lists fails at its listed seed, and
 Sign-off
 --------
 
-The sign-off steps below ran on the whole adapter in one piece at
-``DLLP_W`` 16. This table says what each one showed and what was left out.
+The sign-off steps below ran on the whole adapter and on the whole arbiter,
+each in one piece, at ``DLLP_W`` 16. This table says what each one showed
+and what was left out.
 
 .. list-table::
    :header-rows: 1
@@ -57,6 +58,49 @@ The sign-off steps below ran on the whole adapter in one piece at
        flow's static IR-drop analysis did run inside ``make pnr`` and shows
        a worst drop of 1.9 mV on VDD and 2.0 mV on VSS at the slow corner,
        which the report reader does not check.
+   * - Arbiter synthesis (``make synth BLOCK=arb``)
+     - Ran. The arbiter has 52,358 cells, 14,488 of them registers, and meets
+       2.78 ns at the slow corner with 85 ps to spare by synthesis's layout
+       estimate. As in the adapter, that estimate leaves the reset out until
+       the clock tree is built. The latest path runs from ``ad_pl_valid`` to
+       a counter of the control unit. The plan had about 30,000 cells. Not
+       run: a build at ``DLLP_W`` 32.
+   * - Arbiter place and route (``make pnr BLOCK=arb``)
+     - Ran and passed. Every net is routed with no router DRC violation.
+       After extraction the worst setup slack is 259.1 ps at WC and 648.5 ps
+       at BC, and the worst hold slack 24.2 ps and 9.3 ps. The worst setup
+       path at both corners starts at ``rst_n``. The layout has 59,729
+       standard cells and no hold buffers, 8,246.8 µm² of cells in an
+       8,249.7 µm² core, so the core is full and any growth of the arbiter
+       needs a lower utilization setting. The core is sized for 92%. At 93%
+       nets on the reset's paths were left without buffers and setup missed
+       by 11 ns, and at 95% global placement stopped. At 92% placement warns
+       that the rows are short of room and leaves 47 nets without the buffers
+       that would pay, yet timing is met. A run at 90% also passed, at 98.8%
+       final utilization with 323.1 ps of setup slack at WC and 20 hold
+       buffers. The arbiter has 6,358 pins, more than the die holds at the
+       flow's default of every second track (3,856 positions), so they are
+       placed on every track.
+   * - Arbiter equivalence of the routed netlist to the RTL
+     - Ran and proved (``make equiv BLOCK=arb``), with the same rules as the
+       adapter's check. The arbiter has no macros and no clock crossing.
+   * - Arbiter gate-level simulation
+     - Ran on the synthesized netlist (``make gls BLOCK=arb``), from X with
+       the cell models and with timing checks off. Started from X and reset
+       for three cycles, every control output was known in each of the 200
+       cycles checked after ``rst_n`` rose. The reset bench loops the
+       adapter's FDI back to itself, so each stack's ACTIVE message returns
+       as the far end's, both stacks reached Active, and 84 and 82 beats were
+       delivered to stacks 0 and 1. ``arb_smoke`` passed, with 7,266 beats
+       checked by the bench's scoreboard. The bound checkers were left out,
+       because they bind into units that the flat netlist lacks. The bench's
+       own cover module stays. Not run: the routed netlist, any other test,
+       the netlist at ``DLLP_W`` 32, and simulation with back-annotated
+       delays.
+   * - Arbiter physical verification beyond the router
+     - Not run: KLayout DRC on the merged GDS and LVS. The flow's static
+       IR-drop analysis shows a worst drop of 1.0 mV on VDD and on VSS at
+       the slow corner, which the report reader does not check.
 
 Missed targets
 --------------
@@ -221,5 +265,10 @@ Verification
 * A restored Optimized_Update_FC with bit 31 set cannot arise in the looped
   system, because the far arbiter and both adapters drop such a DLLP before
   it is sent. Only the standalone bench injects it.
-* Counter saturation is not exercised, as for the adapter.
+* Counter saturation is not exercised, as for the adapter. It is the one
+  line of ``rtl/arb`` that coverage reports unreached.
+* Running ``dv/mutants/draw.py`` again on the commit where the adapter's
+  rows were drawn reproduces m01 to m23 but not m24 to m31. The table, not
+  the script, is the record of the draw, and the arbiter's draw (m33 to
+  m63) has not been rerun.
 
