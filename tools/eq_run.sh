@@ -1,13 +1,32 @@
 #!/usr/bin/env bash
-# Equivalence of a netlist of the full adapter to the RTL, the retry macros compared at their pins:
+# Equivalence of a netlist of one whole block to its RTL, macros compared at their pins:
 # gatesyn writes the reference, eqcheck proves the netlist against it with synthesis's stages as hints
-# usage: eq_run.sh NETLIST STAGES_DIR WORK_DIR
+# usage: eq_run.sh --top TOP -f FILES.f [--define NAME] [--macro NAME] NETLIST STAGES_DIR WORK_DIR
 set -euo pipefail
 
-net=$1
-stages=$2
-mkdir -p "$3"
-work=$(realpath "$3")  # the checker refuses paths through symbolic links
+top=
+list=
+defines=()
+macros=()
+positional=()
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --top) top=$2; shift 2 ;;
+    -f) list=$2; shift 2 ;;
+    --define) defines+=(-D "$2"); shift 2 ;;
+    --macro) macros+=("$2"); shift 2 ;;
+    -*) echo "eq_run.sh: unknown option $1"; exit 1 ;;
+    *) positional+=("$1"); shift ;;
+  esac
+done
+[ -n "$top" ] && [ -n "$list" ] && [ "${#positional[@]}" -eq 3 ] ||
+  { echo "usage: eq_run.sh --top TOP -f FILES.f [--define NAME] [--macro NAME] NETLIST STAGES_DIR WORK_DIR"; exit 1; }
+net=${positional[0]}
+stages=${positional[1]}
+[ -f "$net" ] || { echo "equivalence: no netlist at $net, not proved"; exit 1; }
+[ -d "$stages" ] || { echo "equivalence: no synthesis stages at $stages, not proved"; exit 1; }
+mkdir -p "${positional[2]}"
+work=$(realpath "${positional[2]}")  # the checker refuses paths through symbolic links
 rm -rf "$work/in"
 mkdir -p "$work/in"    # and inputs in its own folder: they go one folder below
 
@@ -17,12 +36,14 @@ for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RV
   SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib; do
   libs+=("$lib_dir/asap7sc7p5t_$group")
 done
-libs+=("$lib_dir/fakeram7_64x256.lib")
+for macro in "${macros[@]}"; do
+  libs+=("$lib_dir/$macro.lib")
+done
 lib_args=()
 for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
 
-grep -v '^rtl/asap7/' rtl/ptm_adapter.f >"$work/in/files.f"
-gatesyn ref --top ptm_adapter "${lib_args[@]}" -D PTM_SRAM_MACRO -o "$work/in/ref.v" \
+cp "$list" "$work/in/files.f"
+gatesyn ref --top "$top" "${lib_args[@]}" "${defines[@]}" -o "$work/in/ref.v" \
   --findings "$work/in/findings.txt" -f "$work/in/files.f" >"$work/ref.log" 2>&1 || { cat "$work/ref.log"; exit 1; }
 cp "$net" "$work/in/net.v"
 cp -r "$stages" "$work/in/stages"
@@ -33,8 +54,8 @@ cat >"$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'ptm_adapter'
-verilog_design2_top: 'ptm_adapter'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [${quoted%, }]
 mode: replace
 golden_x: dont_care
