@@ -83,7 +83,9 @@ and what was left out.
        placed on every track.
    * - Arbiter equivalence of the routed netlist to the RTL
      - Ran and proved (``make equiv BLOCK=arb``), with the same rules as the
-       adapter's check. The arbiter has no macros and no clock crossing.
+       adapter's check. The arbiter has no macros and no clock crossing. A
+       copy of the routed netlist with one AND gate turned into an OR was
+       not proved, and the check failed as it should.
    * - Arbiter gate-level simulation
      - Ran on the synthesized netlist (``make gls BLOCK=arb``), from X with
        the cell models and with timing checks off. Started from X and reset

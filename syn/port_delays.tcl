@@ -1,7 +1,7 @@
 # After the clock tree: the port delays move from the ideal port clock onto the tree.
 # They count from the clock's arrival at one register, which the timer finds at each corner,
 # and not from a latency on port_clk, which would be one figure for both: the tree is some
-# 150 ps faster at BC, so either the inputs would miss hold at WC or the outputs at BC.
+# 100 to 160 ps faster at BC, so either the inputs would miss hold at WC or the outputs at BC.
 
 # reference: the register clock pin at the median insertion delay of the slow corner
 set arrivals {}

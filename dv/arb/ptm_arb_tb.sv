@@ -56,9 +56,14 @@ module ptm_arb_tb
   logic pslverr;
   logic irq;
 
+`ifdef PTM_NETLIST
+  // the synthesized netlist is built at DLLP_W 16 and has no parameters
+  ptm_stack_arb u_dut (
+`else
   ptm_stack_arb #(
       .DLLP_W(DLLP_W)
   ) u_dut (
+`endif
       .clk             (clk),
       .rst_n           (rst_n),
       .s0_lp_valid     (s_lp_valid[0]),

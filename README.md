@@ -156,6 +156,13 @@ the cycle it is on the other.
 | The same while stack 1 is disabled and re-enabled at one end | stack 0 at least 85% | stack 0 103.9% A to B and 100.4% B to A (it takes stack 1's share while stack 1 is off), seed 3 | `make test TEST=stack_storm_toggle SEED=3 BER=1e-3 RTT=100` |
 | Planted one-line faults in the arbiter (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 30 of 30 caught | `make mutants` |
 | Per-stack handshake model | no error, under five minutes | no error, 3,957,244 states, 25 s | `make model` |
+| Whole arbiter synthesized for the ASAP7 slow corner | 2.78 ns | 52,358 cells (14,488 registers, no macros), met with 85 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth BLOCK=arb` |
+| Layout of the whole arbiter: cells and area | hold buffers a few percent of the cells | 59,729 standard cells, none of them hold buffers (tap and fill cells not counted), 8,246.8 µm² of cells in an 8,249.7 µm² core, 100.0% utilization | `make pnr BLOCK=arb` |
+| Arbiter layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 259.1 ps, BC 648.5 ps | `make pnr BLOCK=arb` |
+| Arbiter layout: worst hold slack after routing | no negative slack | WC 24.2 ps, BC 9.3 ps | `make pnr BLOCK=arb` |
+| Arbiter layout: routing | every net routed, no router DRC violation | every net routed, 0 DRC violations | `make pnr BLOCK=arb` |
+| Arbiter's routed netlist against its RTL | proved equal | proved equal (the checker's exit 0) | `make equiv BLOCK=arb` |
+| Arbiter's synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one standalone test passes | every control output known in the 200 cycles checked, through both stacks reaching Active over a looped-back adapter; `arb_smoke` passes | `make gls BLOCK=arb` |
 
 ## Running
 
@@ -166,13 +173,14 @@ make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
 make coverage  # line and branch coverage in Verilator
 make formal    # replay-ordering proof
 make model     # the three Murphi protocol models (outside CI)
-make synth     # full-design synthesis at the slow corner (outside CI)
-make pnr       # layout of the whole adapter, timed at both corners (outside CI)
-make equiv     # the routed netlist of the last make pnr against the RTL (outside CI)
-make gls       # gate-level runs of the synthesized netlist (outside CI)
+make synth     # synthesis of the adapter and the arbiter at the slow corner (outside CI)
+make pnr       # layout of the whole adapter, then of the whole arbiter, at both corners (outside CI)
+make equiv     # the routed netlists of the last make pnr against the RTL (outside CI)
+make gls       # gate-level runs of the synthesized netlists (outside CI)
 make mutants   # planted one-line faults against their tests
 make test TEST=replay_storm SEED=3 BER=1e-3 RTT=100
 make test TEST=stack_storm SEED=3 BER=1e-3 RTT=100
+make pnr BLOCK=arb
 ```
 
 `make test` prints one line per test and closes with the pass and fail count.
@@ -180,21 +188,26 @@ A single run (`TEST=`) prints the measurements, every replay and the counters
 read back over APB. CI runs `.ci/run`, which installs the Debian packages the
 build uses and calls `make lint test elab coverage formal mutants`.
 
-`make pnr`, `make equiv` and `make gls` run outside CI. `make pnr`
-synthesizes the design and lays out the whole adapter in one piece, not unit
-by unit, in the stock OpenROAD-flow-scripts flow for asap7, from
-`syn/config.mk` and `syn/constraints.sdc`. Until the clock tree is built,
-the port delays count from an ideal virtual clock. From then on they count
-from the clock's arrival at the register of median insertion delay
-(`syn/port_delays.tcl`), so at each corner the blocks on either side are
-taken to launch and sample through a tree like this one. It closes with
-`syn/pnr_report.py`, which prints the figures above from the flow's reports
-and fails on a missing report, an unreadable line or a missed figure. The
-equivalence check is a target of its own and takes the routed netlist that
-the last `make pnr` left. `make gls` runs the synthesized netlist from X
-with the platform's cell models and the project's macro model, leaving out
-the bound checkers because they bind into units that the flat netlist lacks.
-The flow took about seven minutes on six cores here, the equivalence check one and the gate-level runs one.
+`make synth`, `make pnr`, `make equiv` and `make gls` run outside CI. Each
+takes the adapter and then the arbiter, and `BLOCK=adapter` or `BLOCK=arb`
+takes one of them. `make pnr` synthesizes each block and lays it out whole,
+not unit by unit, in the stock OpenROAD-flow-scripts flow for asap7, the
+adapter from `syn/config.mk` and `syn/constraints.sdc` and the arbiter from
+the files of the same names in `syn/arb/`. The two layouts run one after the
+other. Until the clock tree is built, the port delays count from an ideal
+virtual clock. From then on they count from the clock's arrival at the
+register of median insertion delay (`syn/port_delays.tcl`), so at each corner
+the blocks on either side are taken to launch and sample through a tree like
+this one. Each layout closes with `syn/pnr_report.py`, which prints the
+figures above from the flow's reports and fails on a missing report, an
+unreadable line or a missed figure. The equivalence checks are a target of
+their own and take the routed netlists that the last `make pnr` left.
+`make gls` runs the synthesized netlists from X with the platform's cell
+models and the project's macro model, leaving out the bound checkers because
+they bind into units that the flat netlist lacks. Here the flow took about seven
+minutes on six cores for the adapter and three for the arbiter, the two
+equivalence checks one minute together, and the gate-level runs of both
+blocks about seven minutes on a machine busy with other simulations.
 
 The simulator, synthesis, the router and the equivalence checker are reached
 only through `tools/`, whose `README.rst` lists the tools, their versions and
