@@ -248,6 +248,16 @@ Design
 * A stack never sees LinkError on ``sN_pl_state_sts``. The adapter's Reset
   and LinkError take both virtual states to Reset at the edge at which the
   stack would first see them, so a stack sees Reset in both cases.
+* The arbiter is larger than its plan's estimate of about 30,000 cells.
+  ``make synth BLOCK=arb`` gives 52,358 cells, 14,488 of them registers.
+  Most of the registers hold 1024-bit beats: four beats of ingress per stack,
+  the output register, the receive stage register and one output register
+  per stack, about 12,300 flops with their enable multiplexers.
+* The arbiter's layout runs at a utilization setting of 92%, which fills the
+  core (100.0% after repair), and placement warns that the rows are short of
+  room and leaves 47 nets without buffers. Timing and routing pass, but any
+  growth of the arbiter needs a lower setting. At 93% the reset's paths got
+  no buffers and setup missed by about 11 ns.
 * The DLLP transmit check cycle runs the map lookup and then an 8-bit
   compare of the rewritten byte 0 with the newest queue entry, two compares
   in one stage. Synthesis meets the clock with it (see the README), but it

@@ -157,7 +157,7 @@ the cycle it is on the other.
 | Planted one-line faults in the arbiter (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 30 of 30 caught | `make mutants` |
 | Per-stack handshake model | no error, under five minutes | no error, 3,957,244 states, 25 s | `make model` |
 | Whole arbiter synthesized for the ASAP7 slow corner | 2.78 ns | 52,358 cells (14,488 registers, no macros), met with 85 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth BLOCK=arb` |
-| Layout of the whole arbiter: cells and area | hold buffers a few percent of the cells | 59,729 standard cells, none of them hold buffers (tap and fill cells not counted), 8,246.8 µm² of cells in an 8,249.7 µm² core, 100.0% utilization | `make pnr BLOCK=arb` |
+| Layout of the whole arbiter: cells and area | none set for the layout | 59,729 standard cells, none of them hold buffers (tap and fill cells not counted), 8,246.8 µm² of cells in an 8,249.7 µm² core, 100.0% utilization | `make pnr BLOCK=arb` |
 | Arbiter layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 259.1 ps, BC 648.5 ps | `make pnr BLOCK=arb` |
 | Arbiter layout: worst hold slack after routing | no negative slack | WC 24.2 ps, BC 9.3 ps | `make pnr BLOCK=arb` |
 | Arbiter layout: routing | every net routed, no router DRC violation | every net routed, 0 DRC violations | `make pnr BLOCK=arb` |
