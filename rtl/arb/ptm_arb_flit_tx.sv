@@ -5,9 +5,10 @@
 // and message bits of byte 0 are written here. When the adapter shows Reset or LinkError we
 // drop what the register holds and discard beat 1 of a cut data flit from its ingress.
 module ptm_arb_flit_tx
-  import ptm_pkg::*;
   import ptm_arb_pkg::*;
-(
+#(
+    parameter int BEAT_W = ptm_pkg::BEAT_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,6 +23,8 @@ module ptm_arb_flit_tx
     output logic [BEAT_W-1:0] ad_lp_data,
     input  logic              ad_pl_trdy
 );
+
+  import ptm_pkg::*;
 
   ptm_link_e                          ad_state;
   logic                               link_up;

@@ -4,10 +4,10 @@
 // loads it. A flush drops every flit that has not started, but a beat 1 whose beat 0 has
 // already been popped stays at the head so that the started flit can complete.
 module ptm_arb_ingress
-  import ptm_pkg::*;
   import ptm_arb_pkg::*;
 #(
-    parameter int STACK = 0
+    parameter int STACK  = 0,
+    parameter int BEAT_W = ptm_pkg::BEAT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +20,8 @@ module ptm_arb_ingress
     input  logic [BEAT_W-1:0] lp_data,
     output logic              pl_trdy
 );
+
+  import ptm_pkg::*;
 
   localparam int DEPTH = 4;
   localparam int PTR_W = $clog2(DEPTH);

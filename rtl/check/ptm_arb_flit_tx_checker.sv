@@ -1,8 +1,9 @@
 // Assertions on the arbiter's flit transmit and its output register, bound into ptm_arb_flit_tx
 module ptm_arb_flit_tx_checker
-  import ptm_pkg::*;
   import ptm_arb_pkg::*;
-(
+#(
+    parameter int BEAT_W = ptm_pkg::BEAT_W
+) (
     input logic                clk,
     input logic                rst_n,
     input logic [         1:0] ad_pl_state_sts,
@@ -23,6 +24,8 @@ module ptm_arb_flit_tx_checker
     input logic                turn_ended,
     input logic [WEIGHT_W-1:0] count
 );
+
+  import ptm_pkg::*;
 
   localparam int MAX_WAIT = (1 << WEIGHT_W) - 1;
   localparam int WAIT_W = WEIGHT_W + 1;
@@ -263,7 +266,9 @@ module ptm_arb_flit_tx_checker
 
 endmodule
 
-bind ptm_arb_flit_tx ptm_arb_flit_tx_checker u_flit_tx_checker (
+bind ptm_arb_flit_tx ptm_arb_flit_tx_checker #(
+    .BEAT_W(BEAT_W)
+) u_flit_tx_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .ad_pl_state_sts(ad_pl_state_sts),

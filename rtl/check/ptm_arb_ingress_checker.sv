@@ -1,10 +1,11 @@
 // Assertions on the arbiter's flit ingress, bound into every ptm_arb_ingress
 module ptm_arb_ingress_checker
-  import ptm_pkg::*;
+  import ptm_pkg::ptm_link_e;
   import ptm_arb_pkg::*;
 #(
-    parameter int STACK = 0,
-    parameter int DEPTH = 4
+    parameter int STACK  = 0,
+    parameter int DEPTH  = 4,
+    parameter int BEAT_W = ptm_pkg::BEAT_W
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -24,6 +25,8 @@ module ptm_arb_ingress_checker
     input logic                        stack_bits,
     input logic                        flit_in
 );
+
+  import ptm_pkg::*;
 
   localparam int LEVEL_W = $clog2(DEPTH) + 1;
 
@@ -170,8 +173,9 @@ module ptm_arb_ingress_checker
 endmodule
 
 bind ptm_arb_ingress ptm_arb_ingress_checker #(
-    .STACK(STACK),
-    .DEPTH(DEPTH)
+    .STACK (STACK),
+    .DEPTH (DEPTH),
+    .BEAT_W(BEAT_W)
 ) u_ingress_checker (
     .clk        (clk),
     .rst_n      (rst_n),
