@@ -59,25 +59,68 @@ coverage:
 model:
 	model/run.sh
 
+# Proofs of the retry unit's replay order and of the arbiter's flit and DLLP paths. The three
+# run side by side, each into its own log, and any run that does not pass fails the target.
+FORMAL_RUNS := retry:formal/retry/retry.sby arb_flit:formal/arb/flit.sby arb_dllp:formal/arb/dllp.sby
+
 formal:
-	sby -f --prefix $(BUILD)/formal/retry formal/retry/retry.sby
+	@mkdir -p $(BUILD)/formal
+	@set -u; pids=(); names=(); \
+	for run in $(FORMAL_RUNS); do \
+	  name=$${run%%:*}; \
+	  sby -f --prefix $(BUILD)/formal/$$name $${run#*:} >$(BUILD)/formal/$$name.log 2>&1 & \
+	  pids+=($$!); names+=($$name); \
+	done; \
+	failed=0; \
+	for i in $${!pids[@]}; do \
+	  if wait $${pids[$$i]}; then status=PASS; else status=FAIL; failed=1; fi; \
+	  grep -h 'DONE' $(BUILD)/formal/$${names[$$i]}_*/logfile.txt 2>/dev/null; \
+	  echo "$$status formal $${names[$$i]} ($(BUILD)/formal/$${names[$$i]}.log)"; \
+	done; \
+	exit $$failed
 
-synth:
-	$(SYNTH_RUN) $(BUILD)/synth
+# Sign-off blocks, each synthesized and laid out whole: top, file list, synthesis options,
+# layout settings folder and build folder. BLOCK=adapter or BLOCK=arb takes one.
+BLOCKS := adapter arb
+BLOCK ?= $(BLOCKS)
+adapter_TOP := ptm_adapter
+adapter_FILES := $(RTL_F)
+adapter_OPTIONS := --define PTM_SRAM_MACRO --macro fakeram7_64x256
+adapter_SYN := syn
+adapter_OUT := $(BUILD)
+arb_TOP := ptm_stack_arb
+arb_FILES := $(ARB_F)
+arb_OPTIONS :=
+arb_SYN := syn/arb
+arb_OUT := $(BUILD)/arb
 
-# layout of the synthesized netlist to GDS at both corners, then its figures (outside CI)
-pnr: synth
-	$(PNR_SEED_RESULTS)
-	$(PNR_FLOW) finish
-	syn/pnr_report.py $(PNR_LOGS) $(PNR_REPORTS)
+synth: $(addprefix synth-,$(BLOCK))
 
-# the routed netlist of the last make pnr proved equal to the RTL (outside CI)
-equiv:
-	$(EQ_RUN) $(PNR_RESULTS)/6_final.v $(BUILD)/synth/stages $(BUILD)/equiv
+# layout of each synthesized netlist to GDS at both corners, then its figures (outside CI);
+# the layouts run one after the other
+pnr: $(addprefix pnr-,$(BLOCK))
+.NOTPARALLEL: pnr
 
-# gate-level runs of the synthesized netlist from X (outside CI)
-gls: synth $(REF_LIB)
-	REF_LIB=$(REF_LIB) dv/gls/run.sh
+# the routed netlist of the last make pnr of each block proved equal to its RTL (outside CI)
+equiv: $(addprefix equiv-,$(BLOCK))
+
+# gate-level runs of the synthesized netlists from X (outside CI)
+gls: $(addprefix synth-,$(BLOCK)) $(REF_LIB)
+	REF_LIB=$(REF_LIB) dv/gls/run.sh $(BLOCK)
+
+.PHONY: $(foreach step,synth pnr equiv,$(addprefix $(step)-,$(BLOCKS)))
+
+$(addprefix synth-,$(BLOCKS)): synth-%:
+	$(SYNTH_RUN) --top $($*_TOP) -f $($*_FILES) --sdc $($*_SYN)/constraints.sdc $($*_OPTIONS) $($*_OUT)/synth
+
+$(addprefix pnr-,$(BLOCKS)): pnr-%: synth-%
+	$(call PNR_SEED_RESULTS,$($*_TOP),$($*_SYN),$($*_OUT))
+	$(call PNR_FLOW,$($*_TOP),$($*_SYN),$($*_OUT)) finish
+	syn/pnr_report.py $(call PNR_LOGS,$($*_TOP),$($*_SYN),$($*_OUT)) $(call PNR_REPORTS,$($*_TOP),$($*_SYN),$($*_OUT))
+
+$(addprefix equiv-,$(BLOCKS)): equiv-%:
+	$(EQ_RUN) --top $($*_TOP) -f $($*_FILES) $($*_OPTIONS) $(call PNR_RESULTS,$($*_TOP),$($*_SYN),$($*_OUT))/6_final.v \
+	  $($*_OUT)/synth/stages $($*_OUT)/equiv
 
 mutants: $(REF_LIB)
 	REF_LIB=$(REF_LIB) dv/mutants/run.sh
