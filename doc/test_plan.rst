@@ -33,6 +33,22 @@ link handshake from the ports. Each bench has a test list of its own, whose
 names begin with ``arb_`` and ``stack_``, and the arbiter's checkers are
 bound in both benches.
 
+For the arbiter, ``make formal`` runs two more SymbiYosys proofs beside the
+retry proof, both unbounded with abc pdr. The flit proof takes both
+ingresses and the flit transmit unit at 40-bit beats, with the flits
+numbered in their data, for every pair of weights from 1 to 15. It shows
+that beat 1 always follows its own flit's beat 0, that each stack's flits
+leave in order with none lost or repeated, that every start edge starts what
+the specification's choice table gives, and that a complete flit waits for
+at most the other stack's weight of flits. The DLLP proof takes the DLLP
+transmit unit at 16-bit beats and shows that each stack's DLLPs leave whole,
+in the order taken and never twice, so only the newest queue entry is ever
+replaced. The queue checker's own ghost-number forms are checked to a depth
+of 20 cycles only (abc bmc3). Each proved property also runs in simulation
+as concurrent assertions bound into ``ptm_stack_arb``
+(``formal/arb/*_sva.sv``). ``make model`` also runs the Murphi model of the
+per-stack ACTIVE and RESET handshake.
+
 
 Cover points
 ------------

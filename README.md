@@ -155,6 +155,7 @@ the cycle it is on the other.
 | Looped system at a flit error rate of 1e-3, RTT 100: each stack's goodput | at least 85% of its error-free figure, nothing lost, duplicated, reordered or misrouted | 96.1% A to B and 93.5% B to A for each stack (seed 3), every flit and DLLP checked | `make test TEST=stack_storm SEED=3 BER=1e-3 RTT=100` |
 | The same while stack 1 is disabled and re-enabled at one end | stack 0 at least 85% | stack 0 103.9% A to B and 100.4% B to A (it takes stack 1's share while stack 1 is off), seed 3 | `make test TEST=stack_storm_toggle SEED=3 BER=1e-3 RTT=100` |
 | Planted one-line faults in the arbiter (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 30 of 30 caught | `make mutants` |
+| Port ownership, per-stack order and start bound of the flit path; DLLP queue order | proved | proved unbounded (abc pdr) at 40-bit flit beats and 16-bit DLLP beats, every weight pair 1 to 15; the queue checker's freshness forms bounded at depth 20 | `make formal` |
 | Per-stack handshake model | no error, under five minutes | no error, 3,957,244 states, 25 s | `make model` |
 | Whole arbiter synthesized for the ASAP7 slow corner | 2.78 ns | 52,358 cells (14,488 registers, no macros), met with 85 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth BLOCK=arb` |
 | Layout of the whole arbiter: cells and area | none set for the layout | 59,729 standard cells, none of them hold buffers (tap and fill cells not counted), 8,246.8 µm² of cells in an 8,249.7 µm² core, 100.0% utilization | `make pnr BLOCK=arb` |
@@ -171,7 +172,7 @@ make lint      # Verilator -Wall and slang, DLLP_W 16 and 32
 make test      # the adapter's top-level and unit lists, the arbiter's standalone and system lists
 make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
 make coverage  # line and branch coverage in Verilator
-make formal    # replay-ordering proof
+make formal    # replay-ordering proof and the arbiter's flit and DLLP proofs
 make model     # the three Murphi protocol models (outside CI)
 make synth     # synthesis of the adapter and the arbiter at the slow corner (outside CI)
 make pnr       # layout of the whole adapter, then of the whole arbiter, at both corners (outside CI)
