@@ -59,6 +59,17 @@ Update_FCs take a third flit while another DLLP is already waiting. That,
 the layout's hold buffers and the other open points are listed in
 `doc/known_issues.rst`.
 
+The two-stack arbiter is at its release 1.0. Every feature of its plan is
+built, wired into `ptm_stack_arb` and tested against its reference model in
+the standalone bench and in the looped system with two adapters, and no
+known data corruption or hang stands. Its sign-off passed: the whole arbiter
+is laid out at both corners with no negative slack and no router DRC
+violation (`make pnr BLOCK=arb`), its routed netlist is proved equal to its
+RTL (`make equiv BLOCK=arb`), and its synthesized netlist passes the
+gate-level runs (`make gls BLOCK=arb`). Its open points, among them its
+size against the plan and a full layout core, are in the arbiter's section
+of `doc/known_issues.rst`.
+
 ## Features
 
 - Flat FDI, RDI and APB ports, one clock and one synchronous reset, and a
