@@ -1,4 +1,4 @@
-// Single-port RAM wrapper: behavioral array, or ASAP7 macros for the 64 x 1024 bank
+// Single-port RAM wrapper: behavioral array, or a grid of ASAP7 64 x 256 macros
 module ptm_ram_1rw #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 1024
@@ -12,17 +12,19 @@ module ptm_ram_1rw #(
 );
 
 `ifdef PTM_SRAM_MACRO
-  localparam bit USE_MACRO = (DEPTH == 64) && (WIDTH == 1024);
+  localparam bit USE_MACRO = (DEPTH % 64 == 0) && (WIDTH % 256 == 0);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
 
   localparam int MACRO_W = 256;
+  localparam int MACRO_DEPTH = 64;
   localparam int MACROS = WIDTH / MACRO_W;
+  localparam int ROWS = DEPTH / MACRO_DEPTH;
 
-  if (USE_MACRO) begin : g_macro
+  if (USE_MACRO && (ROWS == 1)) begin : g_macro
 
-    // four macros side by side, one quarter of the word each
+    // macros side by side, one slice of the word each
     for (genvar m = 0; m < MACROS; m++) begin : g_slice
       fakeram7_64x256 u_ram (
           .clk    (clk),
@@ -33,6 +35,36 @@ module ptm_ram_1rw #(
           .rd_out (rdata[m*MACRO_W+:MACRO_W])
       );
     end
+
+  end else if (USE_MACRO) begin : g_macro_rows
+
+    // rows of macros selected by the upper address bits, read data by the row of the last read
+    localparam int ROW_W = $clog2(ROWS);
+
+    logic [ROW_W-1:0] row;
+    logic [ROW_W-1:0] read_row_q;
+    logic [WIDTH-1:0] row_rdata[ROWS];
+
+    assign row = addr[$clog2(DEPTH)-1-:ROW_W];
+
+    always_ff @(posedge clk) begin
+      if (en && !we) read_row_q <= row;
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar m = 0; m < MACROS; m++) begin : g_slice
+        fakeram7_64x256 u_ram (
+            .clk    (clk),
+            .ce_in  (en && (row == ROW_W'(r))),
+            .we_in  (we),
+            .addr_in(addr[5:0]),
+            .wd_in  (wdata[m*MACRO_W+:MACRO_W]),
+            .rd_out (row_rdata[r][m*MACRO_W+:MACRO_W])
+        );
+      end
+    end
+
+    assign rdata = row_rdata[read_row_q];
 
   end else begin : g_array
 
