@@ -2587,3 +2587,931 @@ A counter and its error bit change together, within three edges of the
 event, and the exact edge is not specified. Software reads counters once
 traffic has stopped. ``irq`` follows ``ERR_STATUS & IRQ_EN`` one cycle
 later.
+
+
+PCIe-to-AXI bridge
+------------------
+
+The bridge, ``ptm_axi_bridge``, connects the transaction layer of a
+PCIe/CXL.io protocol stack to an AXI4 fabric. It sits above the protocol
+layer on that layer's TLP interface and needs neither the adapter nor the
+arbiter. It works in both directions at once. Outbound, an AXI4 slave port
+takes reads and writes from the die's masters and turns them into memory
+read and write TLPs, and the completions that come back are returned on the
+AXI R channel. Inbound, memory requests from the link are issued on an AXI4
+master port and read data goes back as completions.
+
+Its main job is PCIe transaction ordering. Posted writes are never blocked
+by reads or completions, and reads and completions never pass an earlier
+posted write, in either direction, including across AXI's independent read
+and write channels. A completion with the Relaxed Ordering (RO) attribute
+may pass posted writes. RO never lets a read pass anything.
+
+Clock, reset and parameters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bridge has one clock, ``clk`` (2.78 ns), and one synchronous active-low
+reset, ``rst_n``, shared with the transaction layer that it serves.
+Flow-control credits are only set up again by a link reset, so the
+integration resets the bridge only together with its transaction layer, and
+the AXI fabric must be idle or reset with it. A reset ends every transaction
+in flight without a response.
+
+While ``rst_n`` is low the bridge accepts nothing. ``s_axi_awready``,
+``s_axi_wready``, ``s_axi_arready``, ``m_axi_bready``, ``m_axi_rready`` and
+``pready`` are low, beats on ``tl_rx`` are ignored, and from the first edge
+that samples ``rst_n`` low every valid output (``s_axi_bvalid``,
+``s_axi_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
+``tl_tx_valid``), every credit return count, ``tl_rx_buffers_empty`` and
+``irq`` are low. The first cycle after ``rst_n`` rises is an ordinary cycle:
+a handshake on any port in it completes normally (a request then sees the
+reset configuration, so an AXI request is refused because the bridge is
+disabled), and an APB access whose access phase falls in it completes.
+
+The datapath is 256 bits (8 DW) on all four streams. AXI addresses are 48
+bits. ``AXI_ID_W`` (default 6, at most 8) sets the ID width of both AXI
+ports. Every output is driven from a flop.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 7 10 53
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_axi_aw*``: ``id``, ``addr``, ``len``, ``size``, ``burst``,
+       ``lock``, ``valid``, ``ready``
+     - in/out
+     - ``AXI_ID_W``, 48, 8, 3, 2, 1, 1, 1
+     - AXI4 slave write address channel. Cache, protection, QoS, region and
+       user signals are not present.
+   * - ``s_axi_w*``: ``data``, ``strb``, ``last``, ``valid``, ``ready``
+     - in/out
+     - 256, 32, 1, 1, 1
+     - AXI4 slave write data. No write interleaving (AXI4).
+   * - ``s_axi_b*``: ``id``, ``resp``, ``valid``, ``ready``
+     - out/in
+     - ``AXI_ID_W``, 2, 1, 1
+     - AXI4 slave write response.
+   * - ``s_axi_ar*``: ``id``, ``addr``, ``len``, ``size``, ``burst``,
+       ``lock``, ``valid``, ``ready``
+     - in/out
+     - as AW
+     - AXI4 slave read address channel.
+   * - ``s_axi_r*``: ``id``, ``data``, ``resp``, ``last``, ``valid``,
+       ``ready``
+     - out/in
+     - ``AXI_ID_W``, 256, 2, 1, 1, 1
+     - AXI4 slave read data.
+   * - ``m_axi_aw*``: ``id``, ``addr``, ``len``, ``size``, ``burst``,
+       ``lock``, ``cache``, ``prot``, ``valid``, ``ready``
+     - out/in
+     - ``AXI_ID_W``, 48, 8, 3, 2, 1, 4, 3, 1, 1
+     - AXI4 master write address channel.
+   * - ``m_axi_w*``: ``data``, ``strb``, ``last``, ``valid``, ``ready``
+     - out/in
+     - 256, 32, 1, 1, 1
+     - AXI4 master write data.
+   * - ``m_axi_b*``: ``id``, ``resp``, ``valid``, ``ready``
+     - in/out
+     - ``AXI_ID_W``, 2, 1, 1
+     - AXI4 master write response. ``bid`` is not used.
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - as AW, as ``s_axi_r*``
+     - AXI4 master read channels. ``rid`` is not used.
+   * - ``tl_tx_valid``, ``tl_tx_ready``
+     - out, in
+     - 1, 1
+     - A transmit beat transfers in every cycle with both high.
+   * - ``tl_tx_sop``, ``tl_tx_eop``, ``tl_tx_hdr``, ``tl_tx_data``
+     - out
+     - 1, 1, 128, 256
+     - Framing, header (valid with ``sop``) and payload of a transmit beat.
+   * - ``tl_tx_fc_ph``, ``_pd``, ``_nph``, ``_npd``, ``_cplh``, ``_cpld``
+     - in
+     - 8, 12, 8, 12, 8, 12
+     - The link partner's cumulative credit limits, sampled every cycle.
+   * - ``tl_tx_fc_inf``
+     - in
+     - 6
+     - Infinite-credit flags, bits 0 to 5 for PH, PD, NPH, NPD, CplH, CplD.
+   * - ``tl_rx_valid``, ``tl_rx_sop``, ``tl_rx_eop``, ``tl_rx_hdr``,
+       ``tl_rx_data``
+     - in
+     - 1, 1, 1, 128, 256
+     - A receive beat in every cycle with ``tl_rx_valid`` high. No ready.
+   * - ``tl_rx_ret_ph``, ``_pd``, ``_nph``, ``_npd``
+     - out
+     - 2, 9, 2, 2
+     - Credits returned in this cycle, as counts.
+   * - ``tl_link_up``
+     - in
+     - 1
+     - High while the link is up. Sampled every cycle.
+   * - ``tl_rx_buffers_empty``
+     - out
+     - 1
+     - High when every inbound buffer and queue is empty.
+   * - ``psel`` ... ``pslverr``
+     - 
+     - 
+     - APB, as on the adapter.
+   * - ``irq``
+     - out
+     - 1
+     - OR of ``ERR_STATUS & IRQ_EN``.
+
+TLP interface
+~~~~~~~~~~~~~
+
+Each direction carries one TLP at a time. A TLP is a header of 128 bits
+valid with its first beat (``sop``) and a payload that is DW-packed from
+lane 0 of the first beat, 8 DW a beat, with its length given by the header's
+Length field. DW n of a beat is bits 32n+31 to 32n, and byte n of a DW is
+bits 8n+7 to 8n, the lowest address first. A TLP without payload is one beat
+with ``sop`` and ``eop``. A TLP with payload has ceil(Length / 8) beats, and
+the DWs past Length in its last beat are don't care. Beats of one TLP may
+have idle cycles between them on both ports.
+
+Header DW n is ``hdr[32n+31:32n]``. Within a DW the fields sit where PCIe
+draws them, so bit 31 of DW0 is bit 7 of the first header byte:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - DW
+     - Bits
+     - Field
+   * - 0
+     - 31:29, 28:24
+     - Fmt, Type
+   * - 0
+     - 22:20, 14, 13, 12, 9:0
+     - TC, EP (poisoned), Attr[1] (RO), Attr[0] (No Snoop), Length (0 means
+       1024 DW)
+   * - 1 (request)
+     - 31:16, 15:8, 7:4, 3:0
+     - Requester ID, Tag, Last DW BE, First DW BE
+   * - 2 (3 DW request)
+     - 31:2
+     - Address bits 31:2
+   * - 2, 3 (4 DW request)
+     - 31:0, 31:2
+     - Address bits 63:32, address bits 31:2
+   * - 1 (completion)
+     - 31:16, 15:13, 12, 11:0
+     - Completer ID, Status, BCM, Byte Count (0 means 4096)
+   * - 2 (completion)
+     - 31:16, 15:8, 6:0
+     - Requester ID, Tag, Lower Address
+
+Other header bits (T9, T8, Attr[2], LN, TH, TD, AT) are written as 0 and
+ignored on receive. The bridge writes a 3 DW request header for an address
+below 4 GB and a 4 DW header otherwise, and takes either on receive.
+Fmt/Type values follow PCIe: MRd 000/001 and 00000, MWr 010/011 and 00000,
+Cpl 000 and 01010, CplD 010 and 01010. The transaction layer converts header
+formats in flit mode. The bridge uses only this layout.
+
+The bridge writes these TLPs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - TLP
+     - Fields
+   * - MWr
+     - TC 0, EP 0, RO and No Snoop from the outbound window, Length, First
+       and Last DW BE (Last DW BE 0 when Length is 1), Requester ID from
+       ``REQ_ID``, Tag 0, address.
+   * - MRd
+     - As MWr, with Tag the request's tag (0 to 31).
+   * - CplD, Cpl
+     - TC, RO and No Snoop copied from the request, EP 0, Completer ID from
+       ``REQ_ID``, Status, BCM 0, Byte Count, Requester ID and Tag from the
+       request, Lower Address, Length (0 for Cpl).
+
+Transmit credits
+~~~~~~~~~~~~~~~~
+
+The transaction layer gives the link partner's cumulative credit limits for
+PH, PD, NPH, NPD, CplH and CplD, with an infinite flag each. The bridge
+keeps its own consumed counters, 8 bits for headers and 12 bits for data,
+which are 0 after reset and restart at 0 at each rising edge of
+``tl_link_up``. A TLP needs one header credit of its class and
+ceil(Length / 4) data credits (none without payload): an MWr uses PH and PD,
+an MRd NPH, a completion CplH and CplD. The bridge starts a TLP only when,
+for each credit type it needs, the infinite flag is set or
+(limit - (consumed + needed)) mod 2^n is at most 2^(n-1), with n the
+counter width (PCIe's rule). The counters add at the edge at which the
+TLP's ``sop`` transfers. The limits may change in any cycle. A limit that
+falls back is not checked.
+
+Receive credits
+~~~~~~~~~~~~~~~
+
+The bridge advertises fixed initial credits, which the transaction layer
+uses for flow-control initialization:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Type
+     - Credits
+     - Backed by
+   * - PH, PD
+     - 32, 256
+     - The inbound posted buffer (32 writes, 4 KB).
+   * - NPH, NPD
+     - 16, 2
+     - The inbound NP queue (16 requests). NPD only covers unsupported
+       non-posted requests with data.
+   * - CplH, CplD
+     - infinite
+     - Completion space reserved before every MRd.
+
+The transaction layer delivers only what these credits allow. A TLP that
+needs more than the credits left of its class (consumed and not yet
+returned) is a receiver overflow: it is dropped and counted
+(``CNT_RX_OVERFLOW``, ``ERR_RX_OVERFLOW``), takes no credits and is not
+counted in its class counter. The credits of every other TLP are returned
+through ``tl_rx_ret_*`` as counts per cycle:
+
+* a posted write that reaches the AXI master port returns its PH and PD
+  credits in the cycle after its last W beat transfers or later;
+* an MRd returns its NPH credit once it has left the NP queue (its AR issued,
+  or its completion formed without one);
+* an unsupported non-posted request with data returns its NPD credits at
+  once, and its NPH credit as an MRd does;
+* every other TLP that is dropped returns its credits at once.
+
+"At once" means within four cycles of the TLP's last beat.
+
+Windows and translation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Four outbound and four inbound windows translate addresses. A window holds
+a source base, a destination base and a size 2^s bytes with s from 12 to 47.
+Base bits below the size are ignored, so a window is always aligned to its
+size. Translation keeps the address bits below the size and replaces the
+bits above with the destination base, so no adder is needed. A window
+whose size field is outside 12 to 47 never matches.
+
+An outbound window maps AXI addresses (48 bits) to PCIe addresses (64 bits)
+and carries the RO and No Snoop attributes of the TLPs it produces. An
+inbound window maps PCIe addresses to AXI addresses. A request hits a window
+when the window is enabled and holds the request's first byte. Where several
+windows hold the first byte, the lowest-numbered one is used. The request
+must then lie whole in that window, otherwise it misses.
+
+For example, outbound window 0 with AXI base 0x0000_8000_0000, size 2^20
+and PCIe base 0x0000_0012_3450_0000 turns AXI address 0x0000_8001_2344 into
+PCIe address 0x0000_0012_3451_2344.
+
+Outbound writes
+~~~~~~~~~~~~~~~
+
+An AW handshake accepts a burst. Its checks, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Action
+   * - Bridge disabled (``CTRL`` bit 0 clear) or link down
+     - Refused: W beats drained, B SLVERR, ``CNT_REFUSED``,
+       ``ERR_REFUSED``.
+   * - ``awburst`` FIXED, WRAP or 3
+     - W drained, B SLVERR, ``CNT_S_AXI_ERR``, ``ERR_S_BURST``.
+   * - The burst misses every outbound window
+     - W drained, B DECERR, ``CNT_S_AXI_ERR``, ``ERR_S_DECODE``.
+   * - ``awlock`` set (exclusive)
+     - Handled as an ordinary write, B OKAY (exclusive accesses are not
+       supported).
+
+A burst's bytes follow AXI4 INCR addressing: beat 0 starts at ``awaddr``,
+and beat k is at (``awaddr`` aligned down to 2^``awsize``) +
+k × 2^``awsize``. Beat k carries the 2^``awsize`` bytes of its address in
+their byte lanes of the 256-bit bus, and beat 0 carries none below
+``awaddr``. Strobes of lanes outside these bytes are ignored. Narrow and
+unaligned INCR bursts are supported. An INCR burst must not cross a 4 KB
+boundary (an AXI rule). Bursts are processed in AW order.
+
+Writes are store-and-forward per TLP. The DWs of the burst are walked in
+address order, each with its byte enables taken from the strobes. A DW with
+no strobe set is skipped and closes the open TLP. A DW joins the open TLP
+only if it is the next DW address and all of these hold:
+
+* it does not start a new 4 KB page;
+* it does not start a new MPS-aligned block (an address that is a multiple
+  of MPS bytes);
+* the TLP still obeys PCIe's byte-enable rules, which are: Length 1, any
+  nonzero First DW BE; Length 2 with the first DW at a QW-aligned address
+  (address bit 2 clear), any nonzero First and Last DW BE; otherwise First
+  DW BE one of 1111, 1110, 1100, 1000, every middle DW 1111, and Last DW BE
+  one of 0001, 0011, 0111, 1111.
+
+Otherwise the open TLP closes and the DW starts a new TLP. The end of the
+burst closes the open TLP. A narrow beat (``awsize`` 0 or 1) whose DW is the
+open TLP's last DW merges its bytes into that DW when the merged DW still
+obeys the rules. Otherwise the TLP closes with that DW's earlier bytes and a
+new TLP starts at the same DW with the new bytes only. Every byte whose
+strobe is set is written exactly once, and no other byte. Sparse strobes
+cost throughput, never data.
+
+For example, with MPS 256 a 512-byte burst at 0x1080 with every strobe set
+becomes MWr of 128 bytes at 0x1080, 256 bytes at 0x1100 and 128 bytes at
+0x1200. A single 32-byte beat at 0x40 with strobe 0x0000_F0FF becomes an MWr
+of Length 2 at 0x40 and an MWr of Length 1 at 0x4C, because the DW at 0x48
+has no strobe. With strobe 0x0000_FF30 the DW at 0x44 (BE 0011) cannot be
+followed in one TLP, since it is not QW-aligned and its BE does not reach
+byte 3, so it becomes an MWr of Length 1 and the DWs at 0x48 and 0x4C an MWr
+of Length 2.
+
+The TLP's header is queued when it closes. B is returned in AW order, with
+``bid`` the burst's ID, when the last TLP of the burst is queued (a burst
+with no strobe set gets B once its last beat is taken). Because every later
+MRd is queued behind it in the transmit order below, an AXI master that
+waits for B before reading sees its write. B OKAY means the write has been
+queued, not delivered.
+
+Outbound reads
+~~~~~~~~~~~~~~
+
+An AR handshake accepts a burst, with the checks of the write table (SLVERR
+when refused or FIXED/WRAP/3, DECERR on a window miss, exclusive as
+ordinary). An erroneous burst returns ``arlen`` + 1 beats on R with its
+response and data 0, in AR order with the others.
+
+A good burst reads the bytes from ``araddr`` to its last byte, (``araddr``
+aligned down to 2^``arsize``) + (``arlen`` + 1) × 2^``arsize`` - 1. It is
+split into MRds at 4 KB boundaries and at MRRS-aligned boundaries, each MRd
+with First and Last DW BE from its first and last byte. Before its first MRd
+is queued, the burst reserves its lines in the 8 KB completion buffer: the
+32-byte lines from its first byte to its last, in AR order around the
+buffer. Each MRd takes a tag from the free list as it is queued. Completions
+are therefore never refused.
+
+Tags are 0 to 31 and are handed out in FIFO order of their return to the
+free list, 0 to 31 after reset. This keeps a tag unused as long as
+possible.
+
+Completions for outbound reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion is matched by tag and requester ID. Its checks, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Action
+   * - Requester ID not ``REQ_ID``, tag not outstanding (free, in
+       quarantine or above 31), or type CplLk/CplDLk
+     - Unexpected: dropped, ``CNT_UNEXPECTED_CPL``,
+       ``ERR_UNEXPECTED_CPL``, logged.
+   * - Status UR
+     - DECERR on every byte of the request not yet received, the tag is
+       retired. ``CNT_RX_UR``, ``ERR_CPL_STATUS``, logged.
+   * - Status CA or any other value but SC
+     - SLVERR likewise. ``CNT_RX_CA``, ``ERR_CPL_STATUS``, logged.
+   * - Status SC and: no payload, Lower Address not bits 6:0 of the next
+       byte the request expects, Byte Count not the bytes the request still
+       expects, Length not as below, or a payload that does not match its
+       Length (beats)
+     - Malformed: dropped, ``CNT_MALFORMED``, ``ERR_MALFORMED``, logged.
+       The request carries on and ends by timeout if nothing good arrives.
+   * - EP set (poisoned) on an otherwise good completion
+     - Accepted. Its bytes answer SLVERR. ``CNT_POISONED``,
+       ``ERR_POISONED``, logged.
+
+Completions of one request arrive in address order (PCIe), and completions
+of different tags in any order. A good completion's Length is either the DWs
+that cover every byte the request still expects (its final completion, with
+Byte Count equal to those bytes) or fewer DWs ending at a 64-byte-aligned
+address. So every completion but the first and last of a request fills
+whole 32-byte lines. The final completion retires the tag, which returns to
+the tail of the free list.
+
+R returns bursts in AR order, which is legal for any ID mix. A burst's beats
+stream as its completions fill them. Each beat carries its bytes in their
+address lanes. The other lanes are don't care, and a narrow burst reads the
+same line more than once. ``rresp`` is OKAY for bytes that arrived in a good
+completion, SLVERR for poisoned data, CA, any other non-SC status, a timeout
+or a link down, and DECERR after UR. A beat whose bytes have different
+responses gives the worst, in the order DECERR, SLVERR, OKAY.
+
+Completion ordering gate. A completion's data is returned on R only after
+every inbound posted write that the transaction layer delivered before that
+completion has its B response (PCIe: a completion must not pass a posted
+write), unless the completion has RO set. Each completion carries the count
+of posted writes that had entered the posted buffer when it arrived, and its
+data is held until ``posted_done`` (the count of those writes whose B has
+arrived, in order) reaches it. Writes that were dropped count as done when
+they arrive, so they never hold anything. Held completions are released in
+arrival order, so an RO completion behind a held one may wait too.
+
+Completion timeout. A tick occurs every ``CPL_TIMEOUT`` cycles, counted from
+the end of reset or from the last write to ``CPL_TIMEOUT``, and none while
+it is 0. A request times out at the second tick after the edge at which its
+MRd's ``sop`` transferred on ``tl_tx``, unless its final completion came
+first, so between ``CPL_TIMEOUT`` and 2 × ``CPL_TIMEOUT`` cycles after it
+was sent, give or take two cycles. Its remaining bytes answer SLVERR
+(``CNT_CPL_TIMEOUT``, ``ERR_CPL_TIMEOUT``) and its tag goes into quarantine.
+A quarantined tag returns to the free list at the next tick, which is one
+full period later, at once if ``CPL_TIMEOUT`` is 0, or at link down. A
+completion that arrives for it meanwhile is unexpected, so a late completion
+never fills a new request. A request whose MRd has not been sent (credits
+withheld) does not time out.
+
+Inbound requests
+~~~~~~~~~~~~~~~~
+
+Every TLP from ``tl_rx`` is checked and classified at its arrival. Beats
+while ``tl_link_up`` is low are ignored. After the overflow check of the
+receive credits, the cases are, in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Case
+     - Action
+   * - A TLP prefix (Fmt 100) or a Fmt/Type not named below
+     - Malformed: dropped, ``CNT_MALFORMED``, ``ERR_MALFORMED``, logged. It
+       uses posted credits, returned at once.
+   * - Beats not ceil(Length / 8) for a TLP with payload, or more than one
+       beat without; a memory request whose DWs cross a 4 KB boundary; an MWr
+       longer than MPS; Length 1 with Last DW BE nonzero; Length above 1 with
+       First or Last DW BE zero
+     - Malformed likewise. A completion with a bad beat count is malformed
+       for the completion checks above.
+   * - MWr with EP set
+     - Dropped, ``CNT_POISONED``, ``ERR_POISONED``, logged.
+   * - MWr while disabled, or missing every inbound window
+     - Dropped, ``CNT_DROPPED_WR``, ``ERR_UNSUPPORTED``, logged.
+   * - MWr of Length 1 with First DW BE 0 (zero-length write)
+     - Nothing is written. Done at once.
+   * - MWr
+     - Written to AXI, below.
+   * - Message (Type 10xxx, with or without payload)
+     - Dropped, ``CNT_DROPPED_WR``, ``ERR_UNSUPPORTED``, logged.
+   * - MRd while disabled, or missing every inbound window
+     - Cpl with status UR. ``ERR_UNSUPPORTED``, logged.
+   * - MRd of Length 1 with First DW BE 0 (zero-length read)
+     - A flush: after the read ordering gate, a CplD with Length 1, Byte
+       Count 1 and data 0.
+   * - MRd
+     - Read on AXI, below.
+   * - MRdLk, IORd, IOWr, CfgRd0/1, CfgWr0/1, FetchAdd, Swap, CAS
+     - Cpl with status UR, Byte Count 4, Lower Address 0.
+       ``ERR_UNSUPPORTED``, logged.
+   * - Cpl, CplD, CplLk, CplDLk
+     - To the completion checks above.
+
+Every TLP that is not an overflow counts once in ``CNT_RX_P`` (MWr,
+messages), ``CNT_RX_NP`` (the request types) or ``CNT_RX_CPL``
+(completions); a malformed TLP of an unknown type counts in ``CNT_RX_P``.
+Dropped TLPs get no completion. A UR completion of an MRd has Byte Count the
+request's byte count and Lower Address bits 6:0 of its first enabled byte.
+The byte count of a read is, for Length 1, the bytes from the first to the
+last set bit of First DW BE (1 when it is 0), and for longer reads Length × 4
+less the bytes below the first enabled byte of First DW BE and above the
+last enabled byte of Last DW BE.
+
+Inbound writes
+~~~~~~~~~~~~~~
+
+Posted writes leave the posted buffer in arrival order, one AXI INCR burst
+each: ``awid`` 0, ``awaddr`` the translated address of its first DW (bits
+1:0 clear), ``awsize`` 5, ``awlen`` the 32-byte beats that cover its DWs
+less one, ``awlock`` 0, ``awcache`` 0000 (Device non-bufferable) and
+``awprot`` 010. W carries its bytes in their address lanes, ``wstrb`` from
+the byte enables (First DW BE on the first DW, Last DW BE on the last,
+all ones between, zero elsewhere).
+
+AXI4 orders same-ID writes only within one peripheral and only for Device
+memory. The writes are therefore issued as Device non-bufferable, so the B
+comes from the destination, and each inbound window is treated as one
+peripheral. A write to a different window than the write before it waits
+until every earlier write has its B. Writes within one window stream back to
+back with many outstanding. The fabric must guarantee that each inbound
+window maps to one peripheral that observes same-ID Device writes in order.
+
+B responses arrive in order. SLVERR and DECERR count in ``CNT_M_AXI_ERR``
+and raise ``ERR_M_AXI``, and nothing is retried. Each B adds one to
+``posted_done``.
+
+Inbound reads
+~~~~~~~~~~~~~
+
+Reads leave the NP queue (16 entries) in order. The read ordering gate holds
+a read until every posted write that arrived before it on ``tl_rx`` has its
+B (PCIe: a read must not pass a posted write, and AXI does not order the
+read and write channels). RO on a read changes nothing, because RO lets a
+completion or a posted write pass a posted write, never a read. A read also
+waits for its space in the 4 KB completion data buffer, so ``m_axi_rready``
+stays high. Its AR has ``arid`` 0, ``araddr`` the translated address of its
+first DW, ``arsize`` 5, ``arlen`` the covering beats less one, INCR,
+``arlock`` 0, ``arcache`` 0000 and ``arprot`` 010. A UR request (table
+above) skips the gate and the AR.
+
+R data becomes CplD TLPs. A completion ends at the request's end if that is
+within MPS bytes of its own DW-aligned start, and otherwise at the highest
+RCB-aligned address that keeps its payload within MPS bytes (MPS and RCB as
+set when the MRd arrived). Byte Count is the bytes of the request not sent
+in earlier completions, this one's included, and Lower Address is bits 6:0
+of the completion's first byte (the first enabled byte for the first
+completion). A completion is queued for transmit once all its data has
+arrived. For example, with MPS 128 and RCB 64 a 256-byte read at 0x1020
+becomes CplDs of 96 bytes (0x1020, Byte Count 256), 128 bytes (0x1080, Byte
+Count 160) and 32 bytes (0x1100, Byte Count 32).
+
+An AXI error response ends the request. Completions whose data all arrived
+OKAY before the first SLVERR or DECERR beat are sent, then one Cpl with
+status CA (SLVERR) or UR (DECERR), Byte Count the bytes not covered by them,
+and Lower Address bits 6:0 of the first of those bytes. Nothing more is sent
+for that request. ``CNT_M_AXI_ERR``, ``ERR_M_AXI``.
+
+Transmit ordering
+~~~~~~~~~~~~~~~~~
+
+Three classes share ``tl_tx``: P (MWr), NP (MRd) and Cpl (CplD and Cpl).
+Each keeps its own order. Each NP and Cpl entry carries the count of P TLPs
+queued before it was queued (a P TLP queued at the same edge counts as
+later), and it leaves only after all of those have left. An NP entry waits
+whatever its attributes. Only a Cpl entry with RO set may leave ahead of
+earlier P. Cpl may pass NP, and P never waits for NP or Cpl. Among classes
+that are eligible and have credits, the bridge goes round robin (the class
+after the one that last started goes first), so a class without credits
+never blocks another.
+
+One TLP goes at a time. A TLP of N payload beats takes N cycles on
+``tl_tx`` and one without payload takes one cycle, and the next TLP may
+start in the cycle after the last beat of the one before.
+
+Deadlock freedom rests on three things: posted traffic in each direction
+never waits for non-posted or completion traffic (separate queues and
+credits); completion space is reserved before every read is issued on
+either side; and the inbound NP queue stalls only NP credits. The
+integration must not make the master port's write progress depend on the
+slave port's.
+
+Link down and up
+~~~~~~~~~~~~~~~~
+
+``tl_link_up`` low is a mode change. Let D be the edge that samples it low.
+
+* Outbound TLPs whose ``sop`` has not transferred by D + 1 are discarded and
+  each counts in ``CNT_TX_DISCARD`` (``ERR_LINK_DOWN``). Posted writes among
+  them were already answered OKAY, which PCIe allows, because a posted write
+  has no delivery guarantee across a link down. A TLP whose ``sop`` has
+  transferred completes its beats. No other ``sop`` is valid until the link
+  is up again.
+* Every outstanding tag completes its AXI read with SLVERR on every byte not
+  yet returned on R, completions held by the ordering gate included.
+  Quarantined tags return to the free list.
+* AXI requests accepted from D + 2 on are refused (SLVERR) until the link is
+  up. Requests accepted at D or D + 1 are either refused or accepted and
+  then discarded as above.
+* Inbound TLPs not yet started on AXI (a write whose AW has not been issued,
+  a read whose AR has not been issued, a queued UR request) are discarded
+  and each counts in ``CNT_RX_DISCARD`` (``ERR_LINK_DOWN``). Those already
+  started finish on AXI. Their completions are discarded, and each read that
+  loses a completion this way counts once in ``CNT_CPL_DISCARD``.
+* The credits of the old session are never returned, and the receive credit
+  counts restart at zero.
+
+``tl_rx_buffers_empty`` is low from D + 2 at the latest until every inbound
+buffer and queue is empty and no AXI master transaction is outstanding. The
+transaction layer must keep ``tl_link_up`` low until it is high, so the
+fixed initial credits always describe empty buffers. At the rising edge of
+``tl_link_up`` the transmit consumed counters restart at zero.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - A completion whose ``sop`` arrives within two cycles of the tick that
+       times its request out
+     - The order is free. It is either taken (filling the request) or
+       unexpected (the request answers SLVERR), never both.
+   * - A tag returned to the free list and an MRd taking a tag in one cycle
+     - The returned tag joins the tail. The MRd takes the head.
+   * - An AXI write's B and the MRd of a later AXI read
+     - The B is returned when the write's TLPs are queued in P, so the MRd
+       is always queued after them and leaves after them.
+   * - An inbound posted write and a read or completion delivered after it
+     - The read waits for the write's B, the completion (without RO) too.
+   * - An inbound posted write and a read delivered before it
+     - The order is free on AXI.
+   * - Inbound writes to two windows
+     - The second waits for every earlier B.
+   * - A register write and a request accepted at the same edge or the
+       next one
+     - The order is free. A request accepted at least two edges after the
+       write sees the new value, one accepted before the write's edge the
+       old one. A burst or TLP keeps the values it started with.
+   * - An APB write to a counter and an event on that counter in one cycle
+     - The order is free: the counter reads 0 or 1 afterwards.
+   * - ``tl_link_up`` falling while a TLP is being received
+     - The TLP is dropped without a count.
+
+Registers
+~~~~~~~~~
+
+The APB slave follows the adapter's conventions: 12-bit byte address,
+``pready`` equal to ``rst_n``, write strobes, ``pslverr`` for an address
+outside the map or not word-aligned (a read returns 0, a write changes
+nothing), W1C error status, and 32-bit saturating counters that any write
+clears. Software sees the map through ``sw/ptm_axb_regs.h``. A register
+write takes effect for requests accepted after it, as the table above says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 14 54
+
+   * - Address
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x50544D42.
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Bit 0 enable (reset 0).
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - Bit 0 link up (``tl_link_up`` registered), bit 1
+       ``tl_rx_buffers_empty``, bits 13:8 tags outstanding, bits 21:16 tags
+       in quarantine.
+   * - 0x00C
+     - ``IRQ_EN``
+     - RW
+     - Bit n enables error class n onto ``irq``, bits 11:0 (reset 0).
+   * - 0x010
+     - ``ERR_STATUS``
+     - W1C
+     - Bit n is set by error class n, bits 11:0 (reset 0).
+   * - 0x014
+     - ``ERR_LOG``
+     - RO, any write clears the log
+     - Bit 31 valid, bits 3:0 the error class of the first logged TLP since
+       the log was last cleared.
+   * - 0x018 + 4n
+     - ``ERR_LOG_HDR(n)``
+     - RO
+     - Header DW n of the logged TLP, n = 0 to 3 (0 while the log is empty).
+   * - 0x028
+     - ``LEVELS0``
+     - RO
+     - Bits 7:0 outbound posted buffer lines in use, bits 16:8 completion
+       buffer lines reserved, bits 31:24 inbound posted buffer lines in use.
+   * - 0x02C
+     - ``LEVELS1``
+     - RO
+     - Bits 7:0 inbound completion data buffer lines in use, bits 12:8
+       inbound NP queue entries.
+   * - 0x030
+     - ``REQ_ID``
+     - RW
+     - Bits 15:0 requester ID (bus, device, function), also the completer
+       ID (reset 0).
+   * - 0x034
+     - ``MPS``
+     - RW
+     - Bits 1:0, 0 = 128, 1 = 256, 2 = 512 bytes (reset 0). A write of 3
+       leaves it unchanged.
+   * - 0x038
+     - ``MRRS``
+     - RW
+     - Bits 1:0, as ``MPS`` (reset 2).
+   * - 0x03C
+     - ``RCB``
+     - RW
+     - Bit 0, 0 = 64, 1 = 128 bytes (reset 0).
+   * - 0x040
+     - ``CPL_TIMEOUT``
+     - RW
+     - Bits 23:0, the timeout tick period in cycles (reset 16384). 0 turns
+       the timeout off.
+   * - 0x100 + 0x20n
+     - ``OW_CTRL(n)``
+     - RW
+     - Outbound window n = 0 to 3: bit 0 enable, bit 1 RO, bit 2 No Snoop,
+       bits 13:8 size s (2^s bytes).
+   * - 0x104 + 0x20n, 0x108 + 0x20n
+     - ``OW_SRC_LO(n)``, ``OW_SRC_HI(n)``
+     - RW
+     - AXI base bits 31:12 (in bits 31:12) and 47:32 (in bits 15:0).
+   * - 0x10C + 0x20n, 0x110 + 0x20n
+     - ``OW_DST_LO(n)``, ``OW_DST_HI(n)``
+     - RW
+     - PCIe base bits 31:12 (in bits 31:12) and 63:32.
+   * - 0x180 + 0x20n
+     - ``IW_CTRL(n)``
+     - RW
+     - Inbound window n = 0 to 3: bit 0 enable, bits 13:8 size s.
+   * - 0x184 + 0x20n, 0x188 + 0x20n
+     - ``IW_SRC_LO(n)``, ``IW_SRC_HI(n)``
+     - RW
+     - PCIe base bits 31:12 (in bits 31:12) and 63:32.
+   * - 0x18C + 0x20n, 0x190 + 0x20n
+     - ``IW_DST_LO(n)``, ``IW_DST_HI(n)``
+     - RW
+     - AXI base bits 31:12 (in bits 31:12) and 47:32 (in bits 15:0).
+   * - 0x200 + 4n
+     - counter n
+     - RO, any write clears
+     - Counter n of the table below, n = 0 to 21 (reset 0).
+
+Window registers reset to 0. Bits not listed read 0 and ignore writes.
+
+Error classes and counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 12 54
+
+   * - Bit
+     - Class
+     - Logged
+     - Raised by
+   * - 0
+     - ``ERR_MALFORMED``
+     - yes
+     - A malformed TLP or completion.
+   * - 1
+     - ``ERR_UNSUPPORTED``
+     - yes
+     - An inbound request that gets UR or is dropped as unsupported.
+   * - 2
+     - ``ERR_POISONED``
+     - yes
+     - A poisoned MWr (dropped) or a poisoned completion.
+   * - 3
+     - ``ERR_UNEXPECTED_CPL``
+     - yes
+     - An unexpected completion.
+   * - 4
+     - ``ERR_CPL_TIMEOUT``
+     - no
+     - A completion timeout.
+   * - 5
+     - ``ERR_CPL_STATUS``
+     - yes
+     - A received completion with a status other than SC.
+   * - 6
+     - ``ERR_RX_OVERFLOW``
+     - yes
+     - A receiver overflow.
+   * - 7
+     - ``ERR_M_AXI``
+     - no
+     - An SLVERR or DECERR on the master port.
+   * - 8
+     - ``ERR_S_DECODE``
+     - no
+     - An AXI request that misses every outbound window.
+   * - 9
+     - ``ERR_S_BURST``
+     - no
+     - An AXI request with a FIXED, WRAP or reserved burst.
+   * - 10
+     - ``ERR_REFUSED``
+     - no
+     - An AXI request refused while disabled or link down.
+   * - 11
+     - ``ERR_LINK_DOWN``
+     - no
+     - A TLP discarded at link down.
+
+When several TLPs are offered to the log in one cycle, the lowest class
+wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - n
+     - Counter
+     - Counts
+   * - 0
+     - ``CNT_TX_MWR``
+     - MWr TLPs sent (at the ``sop`` transfer on ``tl_tx``).
+   * - 1
+     - ``CNT_TX_MRD``
+     - MRd TLPs sent.
+   * - 2
+     - ``CNT_TX_CPL``
+     - Cpl and CplD TLPs sent.
+   * - 3
+     - ``CNT_RX_P``
+     - Posted TLPs received (not overflows).
+   * - 4
+     - ``CNT_RX_NP``
+     - Non-posted TLPs received.
+   * - 5
+     - ``CNT_RX_CPL``
+     - Completions received.
+   * - 6, 7
+     - ``CNT_TX_UR``, ``CNT_TX_CA``
+     - Completions sent with status UR, CA.
+   * - 8, 9
+     - ``CNT_RX_UR``, ``CNT_RX_CA``
+     - Completions received with status UR, with any other status but SC.
+   * - 10
+     - ``CNT_MALFORMED``
+     - Malformed TLPs and completions.
+   * - 11
+     - ``CNT_UNEXPECTED_CPL``
+     - Unexpected completions.
+   * - 12
+     - ``CNT_CPL_TIMEOUT``
+     - Completion timeouts.
+   * - 13
+     - ``CNT_POISONED``
+     - Poisoned MWr dropped and poisoned completions accepted.
+   * - 14
+     - ``CNT_DROPPED_WR``
+     - Posted TLPs dropped as unsupported (window miss, disabled,
+       messages).
+   * - 15
+     - ``CNT_RX_OVERFLOW``
+     - Receiver overflows.
+   * - 16
+     - ``CNT_M_AXI_ERR``
+     - SLVERR and DECERR responses on the master port (per B, per read).
+   * - 17
+     - ``CNT_S_AXI_ERR``
+     - AXI requests answered DECERR or SLVERR for a window miss or a burst
+       type.
+   * - 18
+     - ``CNT_REFUSED``
+     - AXI requests refused while disabled or link down.
+   * - 19
+     - ``CNT_TX_DISCARD``
+     - Outbound TLPs discarded at link down.
+   * - 20
+     - ``CNT_RX_DISCARD``
+     - Inbound requests discarded at link down before they started on AXI.
+   * - 21
+     - ``CNT_CPL_DISCARD``
+     - Inbound reads whose completions were discarded at link down.
+
+A counter and its error bit change within three edges of the event, and the
+exact edge is not specified. Software reads counters once traffic has
+stopped. ``irq`` follows ``ERR_STATUS & IRQ_EN`` one cycle later.
+
+Performance
+~~~~~~~~~~~
+
+A latency is counted from the edge at which the first event's beat transfers
+to the first edge that samples the resulting beat valid, with idle queues,
+ready ports and credits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Target
+   * - Outbound writes, 256-byte aligned bursts, MPS 256, infinite credits:
+       payload beats per cycle on ``tl_tx``
+     - at least 0.95
+   * - Outbound reads, 256-byte bursts, MRRS 256, completer latency 100
+       cycles, full-rate completions split at 64 bytes: R beats per cycle
+     - at least 0.95
+   * - Inbound writes, 256-byte MWr at full rate, B latency 50 cycles: W
+       beats per cycle
+     - at least 0.95
+   * - Inbound reads, 256-byte MRd, AXI read latency 50 cycles: CplD payload
+       beats per cycle on ``tl_tx``
+     - at least 0.9
+   * - All four at once: payload beats per cycle summed on ``tl_tx``, MWr
+       and CplD each, with ``tl_rx`` at the partner's full rate drained
+       without loss of rate
+     - at least 0.9 summed, each at least 0.4
+   * - Latency: AR to MRd ``sop``; last W beat to MWr ``sop``; ``tl_rx``
+       ``eop`` to AWVALID or ARVALID; final completion beat to RVALID; the R
+       beat that completes a completion's data to its ``sop``
+     - at most 4 cycles each
