@@ -5,7 +5,7 @@ set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${MODEL_BUILD:-$root/build/model}
 limit=${MODEL_TIME_LIMIT:-300}
-models=(ptm_link ptm_txpipe ptm_arb_link)
+models=(ptm_link ptm_txpipe ptm_arb_link ptm_axb_order)
 
 for tool in rumur cc timeout; do
   if ! command -v "$tool" >/dev/null; then
