@@ -2889,7 +2889,7 @@ An AW handshake accepts a burst. Its checks, in this order:
    * - Bridge disabled (``CTRL`` bit 0 clear) or link down
      - Refused: W beats drained, B SLVERR, ``CNT_REFUSED``,
        ``ERR_REFUSED``.
-   * - ``awburst`` FIXED, WRAP or 3
+   * - ``awburst`` FIXED, WRAP or 3, or ``awsize`` above 5
      - W drained, B SLVERR, ``CNT_S_AXI_ERR``, ``ERR_S_BURST``.
    * - The burst misses every outbound window
      - W drained, B DECERR, ``CNT_S_AXI_ERR``, ``ERR_S_DECODE``.
@@ -2902,8 +2902,10 @@ and beat k is at (``awaddr`` aligned down to 2^``awsize``) +
 k × 2^``awsize``. Beat k carries the 2^``awsize`` bytes of its address in
 their byte lanes of the 256-bit bus, and beat 0 carries none below
 ``awaddr``. Strobes of lanes outside these bytes are ignored. Narrow and
-unaligned INCR bursts are supported. An INCR burst must not cross a 4 KB
-boundary (an AXI rule). Bursts are processed in AW order.
+unaligned INCR bursts are supported. A burst has ``awlen`` + 1 beats, and
+``wlast`` is not checked. An INCR burst must not cross a 4 KB boundary (an AXI
+rule); one that does anyway inside a window is split there like any other.
+Bursts are processed in AW order.
 
 Writes are store-and-forward per TLP. The DWs of the burst are walked in
 address order, each with its byte enables taken from the strobes. A DW with
@@ -2920,7 +2922,10 @@ only if it is the next DW address and all of these hold:
   one of 0001, 0011, 0111, 1111.
 
 Otherwise the open TLP closes and the DW starts a new TLP. The end of the
-burst closes the open TLP. A narrow beat (``awsize`` 0 or 1) whose DW is the
+burst closes the open TLP. A DW has no strobe set when no beat of the burst
+sets one of its strobes, so a narrow beat without strobes closes nothing by
+itself. Payload bytes whose byte enable is clear, and the DWs past Length in
+the last beat, are sent as 0. A narrow beat (``awsize`` 0 or 1) whose DW is the
 open TLP's last DW merges its bytes into that DW when the merged DW still
 obeys the rules. Otherwise the TLP closes with that DW's earlier bytes and a
 new TLP starts at the same DW with the new bytes only. Every byte whose
@@ -2947,8 +2952,8 @@ Outbound reads
 ~~~~~~~~~~~~~~
 
 An AR handshake accepts a burst, with the checks of the write table (SLVERR
-when refused or FIXED/WRAP/3, DECERR on a window miss, exclusive as
-ordinary). An erroneous burst returns ``arlen`` + 1 beats on R with its
+when refused, for FIXED, WRAP or 3 and for ``arsize`` above 5, DECERR on a
+window miss, exclusive as ordinary). An erroneous burst returns ``arlen`` + 1 beats on R with its
 response and data 0, in AR order with the others.
 
 A good burst reads the bytes from ``araddr`` to its last byte, (``araddr``
@@ -2976,7 +2981,8 @@ A completion is matched by tag and requester ID. Its checks, in this order:
    * - Case
      - Action
    * - Requester ID not ``REQ_ID``, tag not outstanding (free, in
-       quarantine or above 31), or type CplLk/CplDLk
+       quarantine or above 31), or type CplLk/CplDLk. A tag is outstanding
+       from the edge its MRd is queued, sent or not, until it is retired.
      - Unexpected: dropped, ``CNT_UNEXPECTED_CPL``,
        ``ERR_UNEXPECTED_CPL``, logged.
    * - Status UR
@@ -3030,7 +3036,8 @@ was sent, give or take two cycles. Its remaining bytes answer SLVERR
 A quarantined tag returns to the free list at the next tick, which is one
 full period later, at once if ``CPL_TIMEOUT`` is 0, or at link down. A
 completion that arrives for it meanwhile is unexpected, so a late completion
-never fills a new request. A request whose MRd has not been sent (credits
+never fills a new request. This protection assumes that a completer answers,
+if at all, within two timeout periods of the request. A request whose MRd has not been sent (credits
 withheld) does not time out.
 
 Inbound requests
@@ -3102,8 +3109,10 @@ all ones between, zero elsewhere).
 AXI4 orders same-ID writes only within one peripheral and only for Device
 memory. The writes are therefore issued as Device non-bufferable, so the B
 comes from the destination, and each inbound window is treated as one
-peripheral. A write to a different window than the write before it waits
-until every earlier write has its B. Writes within one window stream back to
+peripheral. A write to a different window than the write issued before it
+waits until every earlier write has its B. The window of the last write issued
+is kept across link down, and the first write after reset waits for nothing.
+A write discarded at link down counts as done, so nothing waits for it. Writes within one window stream back to
 back with many outstanding. The fabric must guarantee that each inbound
 window maps to one peripheral that observes same-ID Device writes in order.
 
@@ -3172,7 +3181,10 @@ Link down and up
 ``tl_link_up`` low is a mode change. Let D be the edge that samples it low.
 
 * Outbound TLPs whose ``sop`` has not transferred by D + 1 are discarded and
-  each counts in ``CNT_TX_DISCARD`` (``ERR_LINK_DOWN``). Posted writes among
+  each counts in ``CNT_TX_DISCARD`` (``ERR_LINK_DOWN``), as do TLPs of
+  requests accepted earlier that form while the link is down. The discarded
+  TLPs are counted as they leave the queues, one buffer line per cycle, so
+  the count can take up to 130 cycles after D to settle. Posted writes among
   them were already answered OKAY, which PCIe allows, because a posted write
   has no delivery guarantee across a link down. A TLP whose ``sop`` has
   transferred completes its beats. No other ``sop`` is valid until the link

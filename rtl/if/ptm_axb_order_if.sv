@@ -2,7 +2,8 @@
 interface ptm_axb_order_if;
   import ptm_axb_pkg::*;
 
-  // p_queued counts P TLPs pushed into the P class since reset, modulo 2^SEQ_W. posted_done
+  // p_queued counts P TLPs pushed into the P class and not discarded at a link drop, modulo
+  // 2^SEQ_W, so that it equals the count of P sops taken once the P class is empty. posted_done
   // counts, in arrival order, the inbound posted writes that entered the posted buffer and whose
   // B has arrived (or that were discarded at link down), modulo 2^SEQ_W.
   logic [SEQ_W-1:0] p_queued;
