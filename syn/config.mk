@@ -14,9 +14,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# The highest utilization that routes: at 93 % global routing overflowed and hold repair
-# found no room in the rows.
-export CORE_UTILIZATION = 90
+# The core is sized so that it is at most 75 % full after repair and an engineering change
+# still finds room in the rows (make pnr reports the figure).
+export CORE_UTILIZATION = 70
 
 # Hold repair aims 5 ps past zero, because the wires after detailed routing take back a
 # little: a run without it missed hold at BC by 1.5 ps on a register to a macro input.

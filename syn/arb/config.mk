@@ -10,14 +10,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
 
-# The highest utilization that routes and meets timing. At 92 % placement already reports
-# the rows short of room and leaves some buffers out. At 93 % nets on the reset's paths
-# went without the buffers they needed and setup missed by 11 ns, and at 95 % global
-# placement stopped.
-export CORE_UTILIZATION = 92
+# The core is sized so that it is at most 75 % full after repair and an engineering change
+# still finds room in the rows (make pnr BLOCK=arb reports the figure). Repair adds about a
+# tenth to the arbiter's cell area, so the setting is lower than the adapter's.
+export CORE_UTILIZATION = 65
 
 # The arbiter has 6,358 pins, six 1,024-bit buses among them. At every second track, as the
-# flow places them by default, a die of this utilization has room for about 3,800, so the
+# flow places them by default, a die of this utilization has room for about 4,500, so the
 # pins take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
