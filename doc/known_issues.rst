@@ -28,15 +28,18 @@ and what was left out.
      - State
    * - Place and route (``make pnr``)
      - Ran and passed. Every net is routed with no router DRC violation, and
-       after extraction the worst setup slack is 603.4 ps at the slow
-       corner (WC) and 680.8 ps at the fast one (BC), the worst hold slack
-       7.9 ps and 4.5 ps. The worst setup path at both corners starts at
-       ``rst_n``. The layout has 115,051 standard cells, of which 1,927 are
-       hold buffers (see the weaknesses below), at 93.9% utilization. With
-       the core sized for 93% in place of 90%, global routing overflowed
-       and hold repair found no room in the rows. Hold repair aims 5 ps
-       past zero, because a run without that margin missed hold at BC by
-       1.5 ps once the wires were routed.
+       after extraction the worst setup slack is 565.4 ps at the slow
+       corner (WC) and 662.6 ps at the fast one (BC), the worst hold slack
+       17.2 ps and 2.3 ps. The worst setup path at both corners starts at
+       ``rst_n``. The layout has 115,770 standard cells, of which 2,362 are
+       hold buffers (see the weaknesses below). The core is sized for 70%
+       so that it ends at most 75% full after repair and an engineering
+       change finds room: it ends at 73.5% (cells, taps and macros over the
+       core, fill left out). The earlier setting of 90% ended at 93.9%, and
+       93% overflowed global routing. Hold repair aims 5 ps past zero,
+       because a run without that margin missed hold at BC by 1.5 ps once
+       the wires were routed. The 2.3 ps at BC is on a register into a
+       macro input, the same kind of path.
    * - Equivalence of the routed netlist to the RTL
      - Ran and proved (``make equiv``). The macros are compared at their
        pins, registers are matched freely rather than one to one, an x in
@@ -67,20 +70,19 @@ and what was left out.
        run: a build at ``DLLP_W`` 32.
    * - Arbiter place and route (``make pnr BLOCK=arb``)
      - Ran and passed. Every net is routed with no router DRC violation.
-       After extraction the worst setup slack is 259.1 ps at WC and 648.5 ps
-       at BC, and the worst hold slack 24.2 ps and 9.3 ps. The worst setup
-       path at both corners starts at ``rst_n``. The layout has 59,729
-       standard cells and no hold buffers, 8,246.8 µm² of cells in an
-       8,249.7 µm² core, so the core is full and any growth of the arbiter
-       needs a lower utilization setting. The core is sized for 92%. At 93%
-       nets on the reset's paths were left without buffers and setup missed
-       by 11 ns, and at 95% global placement stopped. At 92% placement warns
-       that the rows are short of room and leaves 47 nets without the buffers
-       that would pay, yet timing is met. A run at 90% also passed, at 98.8%
-       final utilization with 323.1 ps of setup slack at WC and 20 hold
-       buffers. The arbiter has 6,358 pins, more than the die holds at the
-       flow's default of every second track (3,856 positions), so they are
-       placed on every track.
+       After extraction the worst setup slack is 85.9 ps at WC and 609.6 ps
+       at BC, and the worst hold slack 33.5 ps and 9.8 ps. The worst setup
+       path at both corners starts at ``rst_n``, whose tree spans the larger
+       die, so the WC margin is smaller than at the earlier, fuller setting
+       (259.1 ps at 92%). The layout has 60,943 standard cells, 19 of them
+       hold buffers. The core is sized for 65% so that it ends at most 75%
+       full after repair: 8,359.3 µm² of cells and taps in an 11,687.3 µm²
+       core, 71.5%. Repair adds about a tenth to the arbiter's cell area,
+       which is why its setting is lower than the adapter's. The earlier
+       setting of 92% filled the core (100.0% after repair) and left 47 nets
+       without the buffers that would pay. The arbiter has 6,358 pins, more
+       than the die holds at the flow's default of every second track, so
+       they are placed on every track.
    * - Arbiter equivalence of the routed netlist to the RTL
      - Ran and proved (``make equiv BLOCK=arb``), with the same rules as the
        adapter's check. The arbiter has no macros and no clock crossing. A
@@ -253,11 +255,10 @@ Design
   Most of the registers hold 1024-bit beats: four beats of ingress per stack,
   the output register, the receive stage register and one output register
   per stack, about 12,300 flops with their enable multiplexers.
-* The arbiter's layout runs at a utilization setting of 92%, which fills the
-  core (100.0% after repair), and placement warns that the rows are short of
-  room and leaves 47 nets without buffers. Timing and routing pass, but any
-  growth of the arbiter needs a lower setting. At 93% the reset's paths got
-  no buffers and setup missed by about 11 ns.
+* The arbiter's setup margin at WC is 85.9 ps after the core was enlarged
+  to leave room after repair, on a path from ``rst_n`` (the reset's tree
+  spans the larger die). Timing is met, but the reset path is the first to
+  watch if the arbiter grows.
 * The DLLP transmit check cycle runs the map lookup and then an 8-bit
   compare of the rewritten byte 0 with the newest queue entry, two compares
   in one stage. Synthesis meets the clock with it (see the README), but it
