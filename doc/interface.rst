@@ -3014,7 +3014,8 @@ address lanes. The other lanes are don't care, and a narrow burst reads the
 same line more than once. ``rresp`` is OKAY for bytes that arrived in a good
 completion, SLVERR for poisoned data, CA, any other non-SC status, a timeout
 or a link down, and DECERR after UR. A beat whose bytes have different
-responses gives the worst, in the order DECERR, SLVERR, OKAY.
+responses gives the worst, in the order DECERR, SLVERR, OKAY, and ``rdata``
+is 0 on every beat that is not OKAY.
 
 Completion ordering gate. A completion's data is returned on R only after
 every inbound posted write that the transaction layer delivered before that
@@ -3033,6 +3034,8 @@ MRd's ``sop`` transferred on ``tl_tx``, unless its final completion came
 first, so between ``CPL_TIMEOUT`` and 2 × ``CPL_TIMEOUT`` cycles after it
 was sent, give or take two cycles. Its remaining bytes answer SLVERR
 (``CNT_CPL_TIMEOUT``, ``ERR_CPL_TIMEOUT``) and its tag goes into quarantine.
+A completion whose ``sop`` arrives at the timeout's edge is unexpected.
+Several requests that time out at one tick are counted one per cycle.
 A quarantined tag returns to the free list at the next tick, which is one
 full period later, at once if ``CPL_TIMEOUT`` is 0, or at link down. A
 completion that arrives for it meanwhile is unexpected, so a late completion
@@ -3053,13 +3056,16 @@ receive credits, the cases are, in this order:
 
    * - Case
      - Action
-   * - A TLP prefix (Fmt 100) or a Fmt/Type not named below
+   * - A TLP prefix (Fmt 100), a Type not named below, or a Fmt that PCIe
+       does not define for the Type (MRd and MWr take 3 or 4 DW headers,
+       atomics 3 or 4 DW with payload, IO and Cfg requests and completions 3
+       DW, messages 4 DW)
      - Malformed: dropped, ``CNT_MALFORMED``, ``ERR_MALFORMED``, logged. It
        uses posted credits, returned at once.
    * - Beats not ceil(Length / 8) for a TLP with payload, or more than one
        beat without; a memory request whose DWs cross a 4 KB boundary; an MWr
-       longer than MPS; Length 1 with Last DW BE nonzero; Length above 1 with
-       First or Last DW BE zero
+       longer than MPS; a memory, IO or Cfg request with Length 1 and Last DW
+       BE nonzero, or with Length above 1 and First or Last DW BE zero
      - Malformed likewise. A completion with a bad beat count is malformed
        for the completion checks above.
    * - MWr with EP set
@@ -3190,8 +3196,11 @@ Link down and up
   transferred completes its beats. No other ``sop`` is valid until the link
   is up again.
 * Every outstanding tag completes its AXI read with SLVERR on every byte not
-  yet returned on R, completions held by the ordering gate included.
-  Quarantined tags return to the free list.
+  yet returned on R, completions held by the ordering gate included, except
+  for up to three beats already in R's output stage, which keep their
+  response. A request whose final completion had arrived is not outstanding
+  and keeps its data, which R returns once the ordering gate opens.
+  Quarantined tags return to the free list in tag order.
 * AXI requests accepted from D + 2 on are refused (SLVERR) until the link is
   up. Requests accepted at D or D + 1 are either refused or accepted and
   then discarded as above.
