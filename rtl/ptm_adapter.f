@@ -1,6 +1,7 @@
 rtl/pkg/ptm_pkg.sv
 rtl/pkg/ptm_crc_pkg.sv
 rtl/pkg/ptm_crc_block_pkg.sv
+rtl/pkg/ptm_apb_pkg.sv
 rtl/if/ptm_ingress_if.sv
 rtl/if/ptm_txbeat_if.sv
 rtl/if/ptm_pick_if.sv

@@ -1,3 +1,4 @@
+rtl/check/ptm_apb_checker.sv
 rtl/check/ptm_arb_ingress_checker.sv
 rtl/check/ptm_arb_flit_tx_checker.sv
 rtl/check/ptm_arb_dllp_tx_checker.sv

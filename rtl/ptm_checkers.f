@@ -1,3 +1,4 @@
+rtl/check/ptm_apb_checker.sv
 rtl/check/ptm_ctrl_checker.sv
 rtl/check/ptm_dllp_tx_checker.sv
 rtl/check/ptm_dlp_rx_checker.sv

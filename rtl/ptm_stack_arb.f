@@ -1,5 +1,6 @@
 rtl/pkg/ptm_pkg.sv
 rtl/pkg/ptm_arb_pkg.sv
+rtl/pkg/ptm_apb_pkg.sv
 rtl/if/ptm_arb_flit_if.sv
 rtl/if/ptm_arb_cfg_if.sv
 rtl/if/ptm_arb_msg_if.sv

@@ -6,6 +6,7 @@
 // is refused in its access phase from flops alone.
 module ptm_arb_ctrl
   import ptm_pkg::*;
+  import ptm_apb_pkg::*;
   import ptm_arb_pkg::*;
 (
     input logic clk,
@@ -111,15 +112,7 @@ module ptm_arb_ctrl
   // write data with byte strobes
   logic [DATA_W-1:0] byte_mask;
 
-  for (genvar b = 0; b < DATA_W / 8; b++) begin : g_byte_mask
-    assign byte_mask[8*b+:8] = {8{pstrb[b]}};
-  end
-
-  function automatic logic [DATA_W-1:0] merge_write(input logic [DATA_W-1:0] old_word,
-                                                    input logic [DATA_W-1:0] new_word,
-                                                    input logic [DATA_W-1:0] mask);
-    return (old_word & ~mask) | (new_word & mask);
-  endfunction
+  assign byte_mask = apb_byte_mask(pstrb);
 
   // configuration registers
   logic [STACKS-1:0] stack_enable;
@@ -133,8 +126,7 @@ module ptm_arb_ctrl
     end else if (write_access) begin
       case (paddr)
         ARB_CTRL: if (pstrb[0]) stack_enable <= pwdata[STACKS-1:0];
-        ARB_IRQ_EN:
-        irq_enable <= ERR_CLASS_NUM'(merge_write(DATA_W'(irq_enable), pwdata, byte_mask));
+        ARB_IRQ_EN: irq_enable <= ERR_CLASS_NUM'(apb_merge(DATA_W'(irq_enable), pwdata, pstrb));
         default: ;
       endcase
     end
@@ -239,7 +231,7 @@ module ptm_arb_ctrl
   endfunction
 
   assign row_at_addr  = map_row[map_index];
-  assign row_merged   = merge_write(DATA_W'(row_at_addr), pwdata, byte_mask) & MAP_USED_BITS;
+  assign row_merged   = apb_merge(DATA_W'(row_at_addr), pwdata, pstrb) & MAP_USED_BITS;
   assign row_written  = ptm_map_row_t'(row_merged);
   assign names_before = named_stacks(row_at_addr.valid, row_at_addr.stack_id);
   assign names_after  = named_stacks(row_written.valid, row_written.stack_id);

@@ -116,31 +116,10 @@ module ptm_arb_ctrl_checker
   default disable iff (!$sampled(rst_n));
   // verilog_format: on
 
-  // APB master
-  enable_needs_select :
-  assert property (penable |-> psel)
-  else $error("penable without psel");
-
-  setup_then_access :
-  assert property (psel && !penable |=> psel && penable)
-  else $error("APB setup phase not followed by an access phase");
-
-  request_stable :
-  assert property (psel && !transfer_done |=> $stable({pwrite, paddr, pwdata, pstrb}))
-  else $error("APB request changed before the transfer completed");
-
   // APB slave
-  ready_is_reset :
-  assert property (disable iff (1'b0) pready == rst_n)
-  else $error("pready differs from rst_n");
-
   no_write_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !write_access)
   else $error("write accepted in reset");
-
-  error_only_in_access :
-  assert property (pslverr |-> psel && penable)
-  else $error("pslverr outside an access phase");
 
   error_for_unmapped :
   assert property (transfer_done && !map_access |-> pslverr == !in_map)
@@ -356,4 +335,17 @@ bind ptm_arb_ctrl ptm_arb_ctrl_checker #(
     .irq            (irq),
     .counter        (counter),
     .cnt_clear      (cnt_clear)
+);
+
+bind ptm_arb_ctrl ptm_apb_checker u_apb_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .psel   (psel),
+    .penable(penable),
+    .pwrite (pwrite),
+    .paddr  (paddr),
+    .pwdata (pwdata),
+    .pstrb  (pstrb),
+    .pready (pready),
+    .pslverr(pslverr)
 );

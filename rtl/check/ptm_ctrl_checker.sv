@@ -78,35 +78,10 @@ module ptm_ctrl_checker
   default disable iff (!$sampled(rst_n));
   // verilog_format: on
 
-  // APB master
-  enable_needs_select :
-  assert property (penable |-> psel)
-  else $error("penable without psel");
-
-  setup_then_access :
-  assert property (psel && !penable |=> psel && penable)
-  else $error("APB setup phase not followed by an access phase");
-
-  request_stable :
-  assert property (psel && !transfer_done |=> $stable({pwrite, paddr, pwdata, pstrb}))
-  else $error("APB request changed before the transfer completed");
-
   // APB slave
-  no_ready_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !pready)
-  else $error("pready high in reset");
-
   no_write_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !write_access)
   else $error("write accepted in reset");
-
-  no_wait_state :
-  assert property (psel && penable |-> pready)
-  else $error("wait state out of reset");
-
-  error_only_in_access :
-  assert property (pslverr |-> psel && penable)
-  else $error("pslverr outside an access phase");
 
   error_for_unmapped :
   assert property (transfer_done |-> pslverr == !map_hit)
@@ -252,4 +227,17 @@ bind ptm_ctrl ptm_ctrl_checker u_ctrl_checker (
     .log_class       (log_class),
     .log_rx_run      (log_rx_run),
     .counter         (counter)
+);
+
+bind ptm_ctrl ptm_apb_checker u_apb_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .psel   (psel),
+    .penable(penable),
+    .pwrite (pwrite),
+    .paddr  (paddr),
+    .pwdata (pwdata),
+    .pstrb  (pstrb),
+    .pready (pready),
+    .pslverr(pslverr)
 );

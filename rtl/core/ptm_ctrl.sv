@@ -5,6 +5,7 @@
 // Read data is fetched in the APB setup phase, so the read mux gets a whole cycle.
 module ptm_ctrl
   import ptm_pkg::*;
+  import ptm_apb_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -97,15 +98,7 @@ module ptm_ctrl
   // write data with byte strobes
   logic [DATA_W-1:0] byte_mask;
 
-  for (genvar b = 0; b < DATA_W / 8; b++) begin : g_byte_mask
-    assign byte_mask[8*b+:8] = {8{pstrb[b]}};
-  end
-
-  function automatic logic [DATA_W-1:0] merge_write(input logic [DATA_W-1:0] old_word,
-                                                    input logic [DATA_W-1:0] new_word,
-                                                    input logic [DATA_W-1:0] mask);
-    return (old_word & ~mask) | (new_word & mask);
-  endfunction
+  assign byte_mask = apb_byte_mask(pstrb);
 
   // configuration registers
   logic                   link_enable;
@@ -131,15 +124,13 @@ module ptm_ctrl
             mode_select_lo <= pwdata[CTRL_MODE_LO_BIT];
           end
         end
-        REG_IRQ_EN: irq_enable <= ERR_NUM'(merge_write(DATA_W'(irq_enable), pwdata, byte_mask));
-        REG_ACK_DELAY:
-        cfg.ack_delay <= TIMER_W'(merge_write(DATA_W'(cfg.ack_delay), pwdata, byte_mask));
-        REG_NAK_RETRY:
-        cfg.nak_retry <= TIMER_W'(merge_write(DATA_W'(cfg.nak_retry), pwdata, byte_mask));
+        REG_IRQ_EN: irq_enable <= ERR_NUM'(apb_merge(DATA_W'(irq_enable), pwdata, pstrb));
+        REG_ACK_DELAY: cfg.ack_delay <= TIMER_W'(apb_merge(DATA_W'(cfg.ack_delay), pwdata, pstrb));
+        REG_NAK_RETRY: cfg.nak_retry <= TIMER_W'(apb_merge(DATA_W'(cfg.nak_retry), pwdata, pstrb));
         REG_REPLAY_TIMEOUT:
-        cfg.replay_timeout <= TIMER_W'(merge_write(DATA_W'(cfg.replay_timeout), pwdata, byte_mask));
-        REG_REFRESH: cfg.refresh <= TIMER_W'(merge_write(DATA_W'(cfg.refresh), pwdata, byte_mask));
-        REG_NAK_RUN: cfg.nak_run <= 8'(merge_write(DATA_W'(cfg.nak_run), pwdata, byte_mask));
+        cfg.replay_timeout <= TIMER_W'(apb_merge(DATA_W'(cfg.replay_timeout), pwdata, pstrb));
+        REG_REFRESH: cfg.refresh <= TIMER_W'(apb_merge(DATA_W'(cfg.refresh), pwdata, pstrb));
+        REG_NAK_RUN: cfg.nak_run <= 8'(apb_merge(DATA_W'(cfg.nak_run), pwdata, pstrb));
         default: ;
       endcase
     end
@@ -154,8 +145,8 @@ module ptm_ctrl
     if (!rst_n) begin
       cls_rows <= '0;
     end else if (write_access && sel_dcls) begin
-      cls_rows[dcls_index] <= ptm_row_from_word(
-          merge_write(ptm_word_from_row(cls_rows[dcls_index]), pwdata, byte_mask));
+      cls_rows[dcls_index] <=
+          ptm_row_from_word(apb_merge(ptm_word_from_row(cls_rows[dcls_index]), pwdata, pstrb));
     end
   end
 
