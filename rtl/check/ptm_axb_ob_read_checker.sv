@@ -1,0 +1,350 @@
+// Assertions on outbound reads: AR, descriptor and NP handshakes, the split of each read, NP order
+module ptm_axb_ob_read_checker
+  import ptm_axb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic link_up,
+    input logic link_drop,
+
+    input logic s_axi_arvalid,
+    input logic s_axi_arready,
+
+    // descriptor and space
+    input logic                          ar_valid,
+    input logic                          ar_ready,
+    input ptm_ar_desc_t                  ar,
+    input logic         [  CPL_LINE_W:0] space_avail,
+    input logic         [CPL_LINE_W-1:0] space_base,
+
+    // split
+    input logic                      split_load,
+    input logic          [     12:0] load_addr,
+    input logic          [     15:0] load_requester_id,
+    input logic                      load_ro,
+    input logic                      load_ns,
+    input logic          [      7:0] load_len,
+    input logic          [      2:0] load_size,
+    input logic          [      1:0] split_mrrs,
+    input logic                      split_valid,
+    input logic                      split_discard,
+    input logic                      tag_valid,
+    input logic          [TAG_W-1:0] tag,
+    input logic                      mrd_valid,
+    input ptm_mrd_desc_t             mrd,
+    input logic          [HDR_W-1:0] mrd_hdr,
+    input logic          [SEQ_W-1:0] push_p_count,
+    input logic          [SEQ_W-1:0] p_queued,
+
+    // NP queue and source
+    input logic                 np_full,
+    input logic                 np_empty,
+    input logic                 np_take,
+    input logic                 np_discard,
+    input logic                 tlp_valid,
+    input logic                 tlp_ready,
+    input logic                 tlp_sop,
+    input logic                 tlp_eop,
+    input logic [    HDR_W-1:0] tlp_hdr,
+    input logic [DCREDIT_W-1:0] tlp_dcredits,
+    input logic [    SEQ_W-1:0] tlp_p_count,
+    input logic                 tlp_ro
+);
+
+  localparam int DEPTH = OB_NP_DEPTH;
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int BYTES_W = 14;
+
+  logic link_gone;
+  logic reset_seen;
+
+  assign link_gone = !link_up || link_drop;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
+  // expected split of the read being issued
+  // Rebuilt from the AR fields alone: the bytes still to go, the next MRd's first byte and how
+  // far into the region it lies.
+  logic [   BYTES_W-1:0] left_bytes;
+  logic [   BYTES_W-1:0] done_bytes;
+  logic [          11:0] next_offset;
+  logic [           4:0] first_in_line;
+  logic [CPL_LINE_W-1:0] region_base;
+  logic [          15:0] region_requester_id;
+  logic                  region_ro;
+  logic                  region_ns;
+  logic [   BYTES_W-1:0] load_bytes;
+  logic [          12:0] size_mask;
+
+  assign size_mask = (13'd1 << load_size) - 1'b1;
+  assign load_bytes = (BYTES_W'(load_len) + 1'b1) * (BYTES_W'(1) << load_size)
+      - BYTES_W'(load_addr[12:0] & size_mask);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      left_bytes <= '0;
+    end else if (split_load) begin
+      left_bytes    <= load_bytes;
+      done_bytes    <= '0;
+      next_offset   <= load_addr[11:0];
+      first_in_line <= load_addr[4:0];
+      region_base   <= space_base;
+      region_requester_id <= load_requester_id;
+      region_ro <= load_ro;
+      region_ns <= load_ns;
+    end else if (link_gone) begin
+      left_bytes <= '0;
+    end else if (mrd_valid) begin
+      left_bytes  <= left_bytes - BYTES_W'(mrd.bytes);
+      done_bytes  <= done_bytes + BYTES_W'(mrd.bytes);
+      next_offset <= next_offset + 12'(mrd.bytes);
+    end
+  end
+
+  // header the MRd must carry
+  ptm_req_hdr_t        fields;
+  logic         [11:0] mrd_last;
+  logic         [11:0] block_mask;
+  logic         [ 9:0] want_length;
+  logic         [ 3:0] want_first_be;
+  logic         [ 3:0] want_last_be;
+  logic         [12:0] dw_span;
+
+  assign fields = unpack_req_hdr(mrd_hdr);
+  assign mrd_last = mrd.addr + 12'(mrd.bytes) - 1'b1;
+  assign block_mask = (12'd128 << split_mrrs) - 1'b1;
+  assign dw_span = 13'(mrd.addr[1:0]) + 13'(mrd.bytes) + 13'd3;
+  assign want_length = 10'(dw_span >> 2);
+  assign want_first_be = (want_length == 10'd1)
+      ? ((4'b1111 << mrd.addr[1:0]) & (4'b1111 >> (2'd3 - mrd_last[1:0])))
+      : (4'b1111 << mrd.addr[1:0]);
+  assign want_last_be = (want_length == 10'd1) ? 4'b0000 : (4'b1111 >> (2'd3 - mrd_last[1:0]));
+
+  // reference NP queue
+  logic [SEQ_W-1:0] ref_p_count[DEPTH];
+  logic [HDR_W-1:0] ref_hdr    [DEPTH];
+  logic [PTR_W-1:0] ref_head;
+  logic [PTR_W-1:0] ref_tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_head <= '0;
+      ref_tail <= '0;
+    end else begin
+      if (mrd_valid && !np_full) begin
+        ref_p_count[ref_tail] <= p_queued;
+        ref_hdr[ref_tail] <= mrd_hdr;
+        ref_tail <= ref_tail + 1'b1;
+      end
+      if ((np_take || np_discard) && !np_empty) ref_head <= ref_head + 1'b1;
+    end
+  end
+
+`ifndef FORMAL
+  default clocking @(posedge clk);
+  endclocking
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
+  // reset
+  a_quiet_in_reset :
+  assert property (disable iff (1'b0) reset_seen
+      |-> !s_axi_arready && !ar_valid && !mrd_valid && !tlp_valid)
+  else $error("a ready or valid is high after a reset edge");
+
+  // descriptor handshake
+  a_desc_held :
+  assert property (ar_valid && !ar_ready && !link_gone |=> ar_valid || link_gone)
+  else $error("AR descriptor withdrawn before ar_ready");
+
+  a_desc_stable :
+  assert property (ar_valid && !ar_ready && !link_gone |=> $stable(ar) || link_gone)
+  else $error("AR descriptor changed before ar_ready");
+
+  a_desc_space :
+  assert property (ar_valid && (ar.resp == AXI_OKAY)
+      |-> (ar.lines != '0) && (space_avail >= (CPL_LINE_W + 1)'(ar.lines))
+      && (ar.base_line == space_base))
+  else
+    $error("read descriptor of %0d lines with %0d free", $sampled(ar.lines), $sampled(space_avail));
+
+  a_desc_error_lines :
+  assert property (ar_valid && (ar.resp != AXI_OKAY) |-> ar.lines == '0)
+  else $error("error descriptor reserves lines");
+
+  a_load_with_desc :
+  assert property (split_load |-> ar_valid && ar_ready && (ar.resp == AXI_OKAY)
+      && (!split_valid || (mrd_valid && (left_bytes == BYTES_W'(mrd.bytes)))))
+  else $error("splitter loaded without a good descriptor or while busy");
+
+  // MRd registration
+  a_mrd_tag :
+  assert property (mrd_valid |-> tag_valid && !np_full)
+  else $error("MRd registered without a tag or queue room");
+
+  a_mrd_link :
+  assert property (mrd_valid |-> !link_gone && !split_discard)
+  else $error("MRd registered with the link down or for a discarded read");
+
+  a_mrd_in_region :
+  assert property (mrd_valid |-> (mrd.addr == next_offset) && (left_bytes >= BYTES_W'(mrd.bytes))
+      && (mrd.bytes != '0))
+  else
+    $error(
+        "MRd at %h of %0d bytes, expected %h with %0d left",
+        $sampled(
+            mrd.addr
+        ),
+        $sampled(
+            mrd.bytes
+        ),
+        $sampled(
+            next_offset
+        ),
+        $sampled(
+            left_bytes
+        )
+    );
+
+  a_mrd_line :
+  assert property (mrd_valid
+      |-> mrd.line == region_base + CPL_LINE_W'((BYTES_W'(first_in_line) + done_bytes) >> 5))
+  else $error("MRd line %0d, expected another", $sampled(mrd.line));
+
+  a_mrd_block :
+  assert property (mrd_valid |-> ((mrd.addr & ~block_mask) == (mrd_last & ~block_mask))
+      && ((BYTES_W'(mrd.bytes) == left_bytes) || ((mrd_last & block_mask) == block_mask)))
+  else
+    $error(
+        "MRd at %h of %0d bytes crosses or stops short of an MRRS boundary",
+        $sampled(
+            mrd.addr
+        ),
+        $sampled(
+            mrd.bytes
+        )
+    );
+
+  a_split_ends :
+  assert property (split_valid && !split_discard |-> left_bytes != '0)
+  else $error("splitter busy after every byte of the read was issued");
+
+  a_mrd_header :
+  assert property (mrd_valid |-> (fields.fmt[1] == 1'b0) && (fields.tlp_type == TYPE_MEM)
+      && (fields.tc == '0) && !fields.ep && (fields.tag == 8'(tag))
+      && (fields.requester_id == region_requester_id) && (fields.ro == region_ro)
+      && (fields.ns == region_ns)
+      && (fields.length == want_length) && (fields.first_be == want_first_be)
+      && (fields.last_be == want_last_be) && (fields.address[11:2] == mrd.addr[11:2]))
+  else
+    $error(
+        "MRd header %h does not match %h of %0d bytes",
+        $sampled(
+            mrd_hdr
+        ),
+        $sampled(
+            mrd.addr
+        ),
+        $sampled(
+            mrd.bytes
+        )
+    );
+
+  a_push_p_count :
+  assert property (mrd_valid |-> push_p_count == p_queued)
+  else $error("MRd queued without the P count of its cycle");
+
+  // NP queue
+  a_no_push_full :
+  assert property (mrd_valid |-> !np_full)
+  else $error("NP queue pushed while full");
+
+  a_no_pop_empty :
+  assert property (np_take || np_discard |-> !np_empty)
+  else $error("NP queue popped while empty");
+
+  a_discard_only_down :
+  assert property (np_discard |-> !np_take)
+  else $error("NP entry both sent and discarded");
+
+  // NP source
+  a_np_order :
+  assert property (tlp_valid |-> (tlp_hdr == ref_hdr[ref_head])
+      && (tlp_p_count == ref_p_count[ref_head]))
+  else $error("NP head is not the oldest queued MRd");
+
+  a_np_beat :
+  assert property (tlp_valid |-> tlp_sop && tlp_eop && (tlp_dcredits == '0)
+      && (tlp_ro == tlp_hdr[H_RO_BIT]))
+  else $error("NP source shows a beat other than one header-only TLP");
+
+  a_np_held :
+  assert property (tlp_valid && !tlp_ready && !link_gone |=> tlp_valid || link_gone)
+  else $error("NP valid withdrawn before ready");
+
+  a_np_stable :
+  assert property (tlp_valid && !tlp_ready && !link_gone |=> $stable(tlp_hdr) || link_gone)
+  else $error("NP header changed before ready");
+
+  a_np_link :
+  assert property (link_gone |-> !tlp_valid)
+  else $error("NP valid with the link down");
+
+  c_split_many :
+  cover property (mrd_valid && (left_bytes > BYTES_W'(mrd.bytes)) ##1 mrd_valid);
+
+  c_discard :
+  cover property (np_discard);
+
+  c_ar_back_to_back :
+  cover property (s_axi_arvalid && s_axi_arready ##1 s_axi_arvalid && s_axi_arready);
+`endif
+
+endmodule
+
+bind ptm_axb_ob_read ptm_axb_ob_read_checker u_ob_read_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .link_up          (cfg.link_up),
+    .link_drop        (cfg.link_drop),
+    .s_axi_arvalid    (s_axi_arvalid),
+    .s_axi_arready    (s_axi_arready),
+    .ar_valid         (rdreq.ar_valid),
+    .ar_ready         (rdreq.ar_ready),
+    .ar               (rdreq.ar),
+    .space_avail      (rdreq.space_avail),
+    .space_base       (rdreq.space_base),
+    .split_load       (split_load),
+    .load_addr        (check_entry.addr[12:0]),
+    .load_requester_id(check_entry.requester_id),
+    .load_ro          (check_entry.ro),
+    .load_ns          (check_entry.ns),
+    .load_len         (check_entry.len),
+    .load_size        (check_entry.size),
+    .split_mrrs       (split_mrrs),
+    .split_valid      (split_valid),
+    .split_discard    (split_discard),
+    .tag_valid        (rdreq.tag_valid),
+    .tag              (rdreq.tag),
+    .mrd_valid        (rdreq.mrd_valid),
+    .mrd              (rdreq.mrd),
+    .mrd_hdr          (mrd_hdr),
+    .push_p_count     (np_push_entry.p_count),
+    .p_queued         (order.p_queued),
+    .np_full          (np_full),
+    .np_empty         (np_empty),
+    .np_take          (np_take),
+    .np_discard       (np_discard),
+    .tlp_valid        (tlp.valid),
+    .tlp_ready        (tlp.ready),
+    .tlp_sop          (tlp.sop),
+    .tlp_eop          (tlp.eop),
+    .tlp_hdr          (tlp.hdr),
+    .tlp_dcredits     (tlp.dcredits),
+    .tlp_p_count      (tlp.p_count),
+    .tlp_ro           (tlp.ro)
+);
