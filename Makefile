@@ -1,5 +1,5 @@
 # Patmos-D2D build: lint, tests, synthesis lint, protocol models, proofs, synthesis, mutants,
-# for the adapter and the two-stack arbiter
+# for the adapter, the two-stack arbiter and the PCIe-to-AXI bridge
 SHELL := /bin/bash
 include tools/flow.mk
 
@@ -15,6 +15,8 @@ RTL_F := rtl/ptm_adapter.f
 RTL_MACRO_F := rtl/ptm_adapter_macro.f
 CHECK_F := rtl/ptm_checkers.f
 ARB_F := rtl/ptm_stack_arb.f
+AXB_F := rtl/ptm_axi_bridge.f
+AXB_MACRO_F := rtl/ptm_axi_bridge_macro.f
 REF_LIB := $(BUILD)/ptm_ref.so
 REF_SRC := $(wildcard dv/model/*.c)
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -23,7 +25,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 
 all: lint test elab
 
-$(REF_LIB): $(REF_SRC) $(wildcard dv/model/*.h) sw/ptm_regs.h
+$(REF_LIB): $(REF_SRC) $(wildcard dv/model/*.h) $(wildcard sw/*.h)
 	@mkdir -p $(BUILD)
 	gcc -O2 -fPIC -shared -Isw -Idv/model $(REF_SRC) -o $@ -lz
 
@@ -41,6 +43,11 @@ lint:
 	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module ptm_stack_arb -GDLLP_W=$$width -f $(ARB_F); \
 	  slang --quiet --top ptm_stack_arb -G DLLP_W=$$width -f $(ARB_F); \
 	done
+	@echo "lint ptm_axi_bridge, behavioural and macro buffers"
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module ptm_axi_bridge -f $(AXB_F)
+	slang --quiet --top ptm_axi_bridge -f $(AXB_F)
+	verilator --lint-only -Wall $(LINT_WAIVERS) --top-module ptm_axi_bridge -f $(AXB_MACRO_F)
+	slang --quiet --top ptm_axi_bridge -f $(AXB_MACRO_F)
 
 test: $(REF_LIB)
 	REF_LIB=$(REF_LIB) dv/run_tests.sh
@@ -52,6 +59,8 @@ elab:
 	  echo "elab ptm_stack_arb DLLP_W=$$width"; \
 	  $(ELAB_RUN) ptm_stack_arb $(ARB_F) DLLP_W=$$width; \
 	done
+	@echo "elab ptm_axi_bridge"
+	$(ELAB_RUN) ptm_axi_bridge $(AXB_F)
 
 coverage:
 	dv/coverage/run.sh
@@ -80,8 +89,8 @@ formal:
 	exit $$failed
 
 # Sign-off blocks, each synthesized and laid out whole: top, file list, synthesis options,
-# layout settings folder and build folder. BLOCK=adapter or BLOCK=arb takes one.
-BLOCKS := adapter arb
+# layout settings folder and build folder. BLOCK=adapter, BLOCK=arb or BLOCK=axb takes one.
+BLOCKS := adapter arb axb
 BLOCK ?= $(BLOCKS)
 adapter_TOP := ptm_adapter
 adapter_FILES := $(RTL_F)
@@ -93,6 +102,11 @@ arb_FILES := $(ARB_F)
 arb_OPTIONS :=
 arb_SYN := syn/arb
 arb_OUT := $(BUILD)/arb
+axb_TOP := ptm_axi_bridge
+axb_FILES := $(AXB_F)
+axb_OPTIONS := --define PTM_SRAM_MACRO --macro fakeram7_64x256
+axb_SYN := syn/axb
+axb_OUT := $(BUILD)/axb
 
 synth: $(addprefix synth-,$(BLOCK))
 

@@ -1,0 +1,37 @@
+# PCIe-to-AXI bridge timing constraints, ASAP7 (time unit ps)
+set clock_period 2780
+set io_max 556
+set io_min 50
+set setup_uncertainty 60
+set hold_uncertainty 20
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# The blocks on either side run from the same clock through trees like this one, so their
+# data leaves, and is sampled, one insertion delay after the clock pin. The port delays
+# count from a virtual clock for those blocks, ideal like clk until the clock tree is built.
+# From the tree on, the layout counts them from the clock's arrival at one of this block's
+# registers (syn/port_delays.tcl), which is the insertion delay at each corner. A latency on
+# this clock cannot stand in for that, because it is one figure for both corners.
+create_clock -name port_clk -period $clock_period
+
+# Setup keeps 60 ps for jitter and margin. A hold check compares a clock edge with itself,
+# so jitter drops out, and 20 ps is left for variation of the tree within a corner.
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk port_clk}]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk port_clk}]
+
+# data ports
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -max $io_max -clock port_clk $data_inputs
+set_input_delay -min $io_min -clock port_clk $data_inputs
+set_output_delay -max $io_max -clock port_clk [all_outputs]
+set_output_delay -min $io_min -clock port_clk [all_outputs]
+
+# The reset gets half a cycle, because it reaches every register.
+set_input_delay -max [expr {$clock_period / 2}] -clock port_clk [get_ports rst_n]
+set_input_delay -min $io_min -clock port_clk [get_ports rst_n]
+
+# Exception: before placement the reset is one unbuffered net to every register, so
+# synthesis, the floorplan and placement time the data ports only. The layout flow lifts
+# this exception before the clock tree step (syn/time_reset.tcl), once the net is buffered.
+set_false_path -from [get_ports rst_n] -comment "reset unbuffered before placement"
