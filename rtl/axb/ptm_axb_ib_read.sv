@@ -53,6 +53,7 @@ module ptm_axb_ib_read
   // an NP queue entry with what its completions need later
   typedef struct packed {
     ptm_np_entry_t       entry;
+    logic [15:0]         completer_id;
     logic [1:0]          mps;
     logic                rcb;
     logic [SPACE_W-1:0]  lines;
@@ -64,6 +65,7 @@ module ptm_axb_ib_read
   // a request that has left the NP queue, in order
   typedef struct packed {
     ptm_np_kind_e        kind;
+    logic [15:0]         completer_id;
     logic [15:0]         requester_id;
     logic [7:0]          tag;
     logic [2:0]          tc;
@@ -148,14 +150,27 @@ module ptm_axb_ib_read
     if (end_be == 4'b0000) trail_bytes = 2'd0;
   end
 
+  // The push comes one edge after the request's only beat, so we keep the registers as they
+  // stood in the cycle before. Those are the values its window was decoded with.
+  logic [15:0] taken_requester_id;
+  logic [ 1:0] taken_mps;
+  logic        taken_rcb;
+
+  always_ff @(posedge clk) begin
+    taken_requester_id <= cfg.requester_id;
+    taken_mps          <= cfg.mps;
+    taken_rcb          <= cfg.rcb;
+  end
+
   // A zero-length read gets one byte of count, so its end is one past its first byte.
   assign np_dws = (np.entry.length == '0) ? DW_COUNT_W'(1024) : DW_COUNT_W'(np.entry.length);
   assign np_addr_dw = {1'b0, np.entry.axi_addr[PAGE_LSB-1:2], 2'b00};
 
   always_comb begin
     np_in.entry = np.entry;
-    np_in.mps = cfg.mps;
-    np_in.rcb = cfg.rcb;
+    np_in.completer_id = taken_requester_id;
+    np_in.mps = taken_mps;
+    np_in.rcb = taken_rcb;
     np_in.lines = SPACE_W'(((DW_COUNT_W'(np.entry.axi_addr[4:2]) + np_dws - 1'b1) >> 3) + 1'b1);
     np_in.first_byte = np_addr_dw + OFFSET_W'(lead_bytes);
     np_in.end_dw = np_addr_dw + OFFSET_W'({np_dws, 2'b00});
@@ -256,6 +271,7 @@ module ptm_axb_ib_read
 
   always_comb begin
     job_in.kind = np_head.entry.kind;
+    job_in.completer_id = np_head.completer_id;
     job_in.requester_id = np_head.entry.requester_id;
     job_in.tag = np_head.entry.tag;
     job_in.tc = np_head.entry.tc;
@@ -494,7 +510,7 @@ module ptm_axb_ib_read
     desc_in.status = CPL_SC;
     desc_in.byte_count = 12'(job.end_byte - start);
     desc_in.lower_address = start[6:0];
-    desc_in.completer_id = cfg.requester_id;
+    desc_in.completer_id = job.completer_id;
     desc_in.requester_id = job.requester_id;
     desc_in.tag = job.tag;
     desc_in.tc = job.tc;
@@ -756,6 +772,9 @@ module ptm_axb_ib_read
   logic [CNT_NUM-1:0] count_q;
   logic [ERR_NUM-1:0] error_q;
   logic               idle_q;
+  logic               cpl_discard;
+
+  assign cpl_discard = consume && drop_now && show.sop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -767,8 +786,9 @@ module ptm_axb_ib_read
       error_q <= '0;
       count_q[CNT_RX_DISCARD] <= np_discard;
       count_q[CNT_M_AXI_ERR] <= r_first_error;
-      count_q[CNT_CPL_DISCARD] <= consume && drop_now && show.sop && !req_dropped;
-      error_q[ERR_LINK_DOWN] <= np_discard;
+      count_q[CNT_TX_DISCARD] <= cpl_discard;
+      count_q[CNT_CPL_DISCARD] <= cpl_discard && !req_dropped;
+      error_q[ERR_LINK_DOWN] <= np_discard || cpl_discard;
       error_q[ERR_M_AXI] <= r_first_error;
       idle_q <= np_empty && !np.push && (job_count == '0) && (reserved == '0) && !arvalid_q
           && reader_empty && cpl_empty && !cur_valid && !stage_valid && (out_level == '0);

@@ -211,12 +211,11 @@ module ptm_axb_ib_write
   );
 
   // head decision
-  // A zero-length write and a write left from before a link drop issue nothing on AXI. They
-  // leave once every earlier write has its B, so that posted_done still counts in order.
+  // A write left from before a link drop issues nothing on AXI. It leaves once every earlier
+  // write has its B, so that posted_done still counts in order.
   logic [OUTSTANDING_W-1:0] outstanding;
   logic [        WIN_W-1:0] last_window;
   logic                     head_stale;
-  logic                     head_empty_write;
   logic                     skip;
   logic                     aw_slot;
   logic                     job_full;
@@ -227,12 +226,11 @@ module ptm_axb_ib_write
   logic [        DWS_W-1:0] head_reach;
 
   assign head_stale = (head.session != session);
-  assign head_empty_write = (head.write.length == LEN_W'(1)) && (head.write.first_be == '0);
-  assign skip = !record_empty && (head_stale || head_empty_write) && (outstanding == '0);
+  assign skip = !record_empty && head_stale && (outstanding == '0);
   assign aw_slot = !m_axi_awvalid || m_axi_awready;
   assign window_clear = (head.write.window == last_window) || (outstanding == '0);
-  assign issue = !record_empty && !head_stale && !head_empty_write && !cfg.link_drop && aw_slot
-      && !job_full && window_clear && (outstanding < OUTSTANDING_W'(MAX_OUTSTANDING));
+  assign issue = !record_empty && !head_stale && !cfg.link_drop && aw_slot && !job_full
+      && window_clear && (outstanding < OUTSTANDING_W'(MAX_OUTSTANDING));
   assign record_pop = skip || issue;
 
   assign head_dws = length_dws(head.write.length);
@@ -538,13 +536,11 @@ module ptm_axb_ib_write
   logic                 free_ph_q;
   logic [DCREDIT_W-1:0] free_pd_q;
   logic                 w_current;
-  logic                 skip_current;
 
   assign w_done = w_valid && m_axi_wready && w_out.last;
   assign b_take = m_axi_bvalid && bready_q;
   assign m_axi_bready = bready_q;
   assign w_current = (w_out.session == session) && !cfg.link_drop;
-  assign skip_current = !head_stale && !cfg.link_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -565,9 +561,7 @@ module ptm_axb_ib_write
         free_ph_q <= w_current;
         free_pd_q <= w_current ? w_out.dcredits : '0;
       end else if (skip) begin
-        free_ptr  <= head.start + PTR_W'(head_dws);
-        free_ph_q <= skip_current;
-        free_pd_q <= skip_current ? data_credits(head.write.length) : '0;
+        free_ptr <= head.start + PTR_W'(head_dws);
       end
     end
   end
@@ -607,9 +601,9 @@ module ptm_axb_ib_write
       count_q <= '0;
       error_q <= '0;
       count_q[CNT_M_AXI_ERR] <= b_take && m_axi_bresp[1];
-      count_q[CNT_RX_DISCARD] <= skip && head_stale;
+      count_q[CNT_RX_DISCARD] <= skip;
       error_q[ERR_M_AXI] <= b_take && m_axi_bresp[1];
-      error_q[ERR_LINK_DOWN] <= skip && head_stale;
+      error_q[ERR_LINK_DOWN] <= skip;
     end
   end
 

@@ -145,6 +145,55 @@ module ptm_axb_ob_read
     if (check_free) check_entry <= skid_valid ? skid_entry : accept_entry;
   end
 
+  // A read still waiting here at a link drop never issues an MRd. One taken at the edge that
+  // saw the link down is refused, and an older one is answered SLVERR with its MRds counted as
+  // discarded, which is what it would have got had it been split before the drop.
+  logic skid_fresh;
+  logic check_fresh;
+  logic skid_late;
+  logic skid_stale;
+  logic check_late;
+  logic check_stale;
+  logic skid_late_now;
+  logic skid_stale_now;
+  logic check_late_now;
+  logic check_stale_now;
+
+  assign skid_late_now   = skid_late || (cfg.link_drop && skid_fresh);
+  assign skid_stale_now  = skid_stale || (cfg.link_drop && skid_valid && !skid_fresh);
+  assign check_late_now  = check_late || (cfg.link_drop && check_fresh);
+  assign check_stale_now = check_stale || (cfg.link_drop && check_valid && !check_fresh);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_fresh  <= 1'b0;
+      check_fresh <= 1'b0;
+      skid_late   <= 1'b0;
+      skid_stale  <= 1'b0;
+      check_late  <= 1'b0;
+      check_stale <= 1'b0;
+    end else begin
+      skid_fresh  <= ar_take && !check_free;
+      check_fresh <= ar_take && check_free && !skid_valid;
+
+      if (ar_take && !check_free) begin
+        skid_late  <= 1'b0;
+        skid_stale <= 1'b0;
+      end else begin
+        skid_late  <= skid_late_now;
+        skid_stale <= skid_stale_now;
+      end
+
+      if (check_free) begin
+        check_late  <= skid_valid && skid_late_now;
+        check_stale <= skid_valid && skid_stale_now;
+      end else begin
+        check_late  <= check_late_now;
+        check_stale <= check_stale_now;
+      end
+    end
+  end
+
   // byte range and lines
   logic      [  SPAN_W-1:0] size_mask;
   logic      [  SPAN_W-1:0] span_last;
@@ -197,11 +246,10 @@ module ptm_axb_ob_read
   end
 
   // checks in precedence
-  // A read still waiting here when the link goes down is refused, because completion receive
-  // has already failed every line reserved before the drop and would never fill new ones.
   logic       check_refused;
   logic       check_burst_error;
   logic       check_decode_error;
+  logic       check_stale_read;
   logic       check_error;
   logic [1:0] check_resp;
   logic       space_ok;
@@ -209,16 +257,20 @@ module ptm_axb_ob_read
   logic       link_gone;
 
   assign link_gone = !cfg.link_up || cfg.link_drop;
-  assign check_refused = check_entry.refused || link_gone;
+  assign check_refused = check_entry.refused || check_late_now;
   assign check_burst_error = !check_refused && (check_entry.burst_error || too_many_lines);
   assign check_decode_error = !check_refused && !check_burst_error
       && (!check_entry.hit || !last_in_window);
-  assign check_error = check_refused || check_burst_error || check_decode_error;
+  assign check_stale_read = check_stale_now && !check_refused && !check_burst_error
+      && !check_decode_error;
+  assign check_error = check_refused || check_burst_error || check_decode_error || check_stale_read;
   assign check_resp = check_decode_error ? AXI_DECERR : (check_error ? AXI_SLVERR : AXI_OKAY);
   assign space_ok = (rdreq.space_avail > (CPL_LINE_W + 1)'(lines_less_one));
 
   // descriptor
-  assign rdreq.ar_valid = check_valid && (check_error || (space_ok && split_free));
+  // A stale read reserves no lines, and passes through the splitter only to count its MRds.
+  assign rdreq.ar_valid = check_valid && ((check_error && !check_stale_read)
+      || (split_free && (check_stale_read || space_ok)));
   assign desc_push = rdreq.ar_valid && rdreq.ar_ready;
   assign check_free = !check_valid || desc_push;
 
@@ -255,13 +307,13 @@ module ptm_axb_ob_read
   logic                   flush_mode;
   logic                   np_full;
 
-  assign split_load = desc_push && !check_error;
+  assign split_load = desc_push && (!check_error || check_stale_read);
   assign split_last = (split_left == '0);
   assign issue = split_valid && !split_discard && rdreq.tag_valid && !np_full && !flush_mode;
   assign split_free = !split_valid || (issue && split_last);
 
-  // A read being split when the link drops forms the rest of its MRds without issuing them,
-  // one a cycle once the NP queue has drained, so that each counts as discarded.
+  // A read being split when the link drops, or a stale one, forms the rest of its MRds without
+  // issuing them, one a cycle once the NP queue has drained, so that each counts as discarded.
   assign split_drop = split_discard && !np_discard;
 
   always_ff @(posedge clk) begin
@@ -272,7 +324,7 @@ module ptm_axb_ob_read
     end else if (split_load) begin
       split_valid   <= 1'b1;
       split_left    <= blocks_less_one;
-      split_discard <= 1'b0;
+      split_discard <= check_stale_read;
     end else if (split_drop) begin
       split_valid   <= !split_last;
       split_left    <= split_left - 1'b1;

@@ -302,6 +302,23 @@ module ptm_axb_ob_write
       .level    (burst_level)
   );
 
+  // Bursts accepted before the last link drop sit at the head of the queue. Every TLP cut from
+  // them is discarded, also when their W beats arrive after the link is up again.
+  logic [BURST_COUNT_W-1:0] burst_doom;
+  logic                     head_doom;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_doom <= '0;
+    end else if (cfg.link_drop) begin
+      burst_doom <= burst_level + BURST_COUNT_W'(aw1_valid) - BURST_COUNT_W'(burst_pop);
+    end else if (burst_pop && (burst_doom != '0)) begin
+      burst_doom <= burst_doom - 1'b1;
+    end
+  end
+
+  assign head_doom = (burst_doom != '0) || cfg.link_drop;
+
   // AW admission: bursts in decode or queued, and bursts not yet answered
   logic [BURST_COUNT_W-1:0] bursts_held;
   logic [BURST_COUNT_W-1:0] bursts_held_next;
@@ -545,6 +562,7 @@ module ptm_axb_ob_write
   // Pack stage input register
 
   logic                               pack_valid;
+  logic                               pack_doom;
   logic                               pack_pop;
   logic [                 DATA_W-1:0] pack_data;
   logic [             LINE_BYTES-1:0] pack_strb;
@@ -566,8 +584,10 @@ module ptm_axb_ob_write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pack_valid <= 1'b0;
-    end else if (pack_free) begin
-      pack_valid <= cut_go;
+      pack_doom  <= 1'b0;
+    end else begin
+      if (pack_free) pack_valid <= cut_go;
+      pack_doom <= (pack_free ? head_doom : pack_doom) || cfg.link_drop;
     end
   end
 
@@ -640,6 +660,7 @@ module ptm_axb_ob_write
 
   // open TLP
   logic                   tlp_open;
+  logic                   tlp_doom;
   logic [PCIE_ADDR_W-1:2] tlp_addr;
   logic [            2:0] tlp_rot;
   logic [   TLP_DW_W-1:0] tlp_dws;
@@ -775,6 +796,7 @@ module ptm_axb_ob_write
     if (!rst_n) begin
       done          <= '0;
       tlp_open      <= 1'b0;
+      tlp_doom      <= 1'b0;
       close_pending <= 1'b0;
       b_pending     <= 1'b0;
       line_held     <= 1'b0;
@@ -784,6 +806,9 @@ module ptm_axb_ob_write
 
       if (close_now) tlp_open <= 1'b0;
       else if (do_run) tlp_open <= 1'b1;
+
+      if (do_run && run_start) tlp_doom <= pack_doom || cfg.link_drop;
+      else tlp_doom <= tlp_doom || cfg.link_drop;
 
       if (do_close) begin
         close_pending <= 1'b0;
@@ -824,7 +849,7 @@ module ptm_axb_ob_write
   assign close_ro = (do_run && run_start) ? pack_ro : tlp_ro;
   assign close_ns = (do_run && run_start) ? pack_ns : tlp_ns;
   assign close_requester_id = (do_run && run_start) ? pack_requester_id : tlp_requester_id;
-  assign close_doom = cfg.link_drop || !cfg.link_up;
+  assign close_doom = ((do_run && run_start) ? pack_doom : tlp_doom) || cfg.link_drop;
 
   // ------------------------------------------------------------------------------------------
   // B in AW order
@@ -925,6 +950,6 @@ module ptm_axb_ob_write
   assign ev.log_hdr   = '0;
 
   logic unused_status;
-  assign unused_status = ^{burst_full, burst_level, w_full, b_full, b_level};
+  assign unused_status = ^{burst_full, w_full, b_full, b_level};
 
 endmodule

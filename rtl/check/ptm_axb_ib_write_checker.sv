@@ -48,12 +48,6 @@ module ptm_axb_ib_write_checker
   localparam int LEN_PTR_W = $clog2(LEN_DEPTH);
   localparam int COUNT_W = 32;
 
-  logic reset_seen;
-
-  always_ff @(posedge clk) begin
-    reset_seen <= !rst_n;
-  end
-
   // AW presented, W bursts framed by the awlen of each presented AW
   // W may run ahead of the AW handshake, never ahead of the AW being shown.
   logic                 aw_held;
@@ -129,7 +123,7 @@ module ptm_axb_ib_write_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) credit_due <= 1'b0;
-    else credit_due <= (w_take && m_axi_wlast) || skip;
+    else credit_due <= w_take && m_axi_wlast;
   end
 
 `ifndef FORMAL
@@ -139,10 +133,9 @@ module ptm_axb_ib_write_checker
   default disable iff (!$sampled(rst_n));
   // verilog_format: on
 
-  // reset
+  // reset, from the edge after one that sampled rst_n low
   a_quiet_in_reset :
-  assert property (disable iff (1'b0) reset_seen |-> !m_axi_awvalid && !m_axi_wvalid
-      && !m_axi_bready)
+  assert property (disable iff (1'b0) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
   else $error("AW or W valid, or bready, high after a reset edge");
 
   // AXI handshakes

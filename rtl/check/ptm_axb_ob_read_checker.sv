@@ -20,6 +20,7 @@ module ptm_axb_ob_read_checker
 
     // split
     input logic                      split_load,
+    input logic                      load_stale,
     input logic          [     12:0] load_addr,
     input logic          [     15:0] load_requester_id,
     input logic                      load_ro,
@@ -57,13 +58,8 @@ module ptm_axb_ob_read_checker
   localparam int BYTES_W = 14;
 
   logic link_gone;
-  logic reset_seen;
 
   assign link_gone = !link_up || link_drop;
-
-  always_ff @(posedge clk) begin
-    reset_seen <= !rst_n;
-  end
 
   // expected split of the read being issued
   // Rebuilt from the AR fields alone: the bytes still to go, the next MRd's first byte and how
@@ -150,10 +146,10 @@ module ptm_axb_ob_read_checker
   default disable iff (!$sampled(rst_n));
   // verilog_format: on
 
-  // reset
+  // reset, from the edge after one that sampled rst_n low
   a_quiet_in_reset :
-  assert property (disable iff (1'b0) reset_seen
-      |-> !s_axi_arready && !ar_valid && !mrd_valid && !tlp_valid)
+  assert property (disable iff (1'b0) !rst_n
+      |=> !s_axi_arready && !ar_valid && !mrd_valid && !tlp_valid)
   else $error("a ready or valid is high after a reset edge");
 
   // descriptor handshake
@@ -177,9 +173,13 @@ module ptm_axb_ob_read_checker
   else $error("error descriptor reserves lines");
 
   a_load_with_desc :
-  assert property (split_load |-> ar_valid && ar_ready && (ar.resp == AXI_OKAY)
+  assert property (split_load |-> ar_valid && ar_ready && ((ar.resp == AXI_OKAY) != load_stale)
       && (!split_valid || (mrd_valid && (left_bytes == BYTES_W'(mrd.bytes)))))
   else $error("splitter loaded without a good descriptor or while busy");
+
+  a_stale_discarded :
+  assert property (split_load && load_stale |=> split_valid && split_discard)
+  else $error("read from before a link drop loaded for issue");
 
   // MRd registration
   a_mrd_tag :
@@ -300,6 +300,9 @@ module ptm_axb_ob_read_checker
   c_discard :
   cover property (np_discard);
 
+  c_stale_read :
+  cover property (split_load && load_stale);
+
   c_ar_back_to_back :
   cover property (s_axi_arvalid && s_axi_arready ##1 s_axi_arvalid && s_axi_arready);
 `endif
@@ -319,6 +322,7 @@ bind ptm_axb_ob_read ptm_axb_ob_read_checker u_ob_read_checker (
     .space_avail      (rdreq.space_avail),
     .space_base       (rdreq.space_base),
     .split_load       (split_load),
+    .load_stale       (check_stale_read),
     .load_addr        (check_entry.addr[12:0]),
     .load_requester_id(check_entry.requester_id),
     .load_ro          (check_entry.ro),

@@ -2,7 +2,8 @@
 module ptm_axb_ob_write_checker
   import ptm_axb_pkg::*;
 #(
-    parameter int AXI_ID_W = 6
+    parameter int AXI_ID_W      = 6,
+    parameter int BURST_COUNT_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,26 +27,28 @@ module ptm_axb_ob_write_checker
 
     input logic link_drop,
 
-    input logic burst_push,
-    input logic burst_full,
-    input logic burst_pop,
-    input logic burst_empty,
-    input logic w_push,
-    input logic w_full,
-    input logic w_pop,
-    input logic w_empty,
-    input logic b_push,
-    input logic b_full,
-    input logic b_pop,
-    input logic b_empty,
-    input logic header_push,
-    input logic header_full,
-    input logic header_pop,
-    input logic header_empty,
-    input logic line_push,
-    input logic line_queue_full,
-    input logic line_queue_pop,
-    input logic line_queue_empty,
+    input logic                     burst_push,
+    input logic                     burst_full,
+    input logic                     burst_pop,
+    input logic                     burst_empty,
+    input logic [BURST_COUNT_W-1:0] burst_level,
+    input logic [BURST_COUNT_W-1:0] burst_doom,
+    input logic                     w_push,
+    input logic                     w_full,
+    input logic                     w_pop,
+    input logic                     w_empty,
+    input logic                     b_push,
+    input logic                     b_full,
+    input logic                     b_pop,
+    input logic                     b_empty,
+    input logic                     header_push,
+    input logic                     header_full,
+    input logic                     header_pop,
+    input logic                     header_empty,
+    input logic                     line_push,
+    input logic                     line_queue_full,
+    input logic                     line_queue_pop,
+    input logic                     line_queue_empty,
 
     input logic                             line_write,
     input logic                             line_free,
@@ -213,6 +216,10 @@ module ptm_axb_ob_write_checker
       hdr_length(tlp_hdr)
   ));
 
+  // bursts marked at a link drop are queued ones
+  a_burst_doom :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_doom <= burst_level);
+
   // p_queued moves by one TLP at a time outside a link drop
   a_p_queued_step :
   assert property (@(posedge clk) disable iff (!rst_n) !link_drop |=> p_queued == $past(
@@ -224,7 +231,8 @@ module ptm_axb_ob_write_checker
 endmodule
 
 bind ptm_axb_ob_write ptm_axb_ob_write_checker #(
-    .AXI_ID_W(AXI_ID_W)
+    .AXI_ID_W     (AXI_ID_W),
+    .BURST_COUNT_W(BURST_COUNT_W)
 ) u_ob_write_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -249,6 +257,8 @@ bind ptm_axb_ob_write ptm_axb_ob_write_checker #(
     .burst_full      (burst_full),
     .burst_pop       (burst_pop),
     .burst_empty     (burst_empty),
+    .burst_level     (burst_level),
+    .burst_doom      (burst_doom),
     .w_push          (w_take),
     .w_full          (w_full),
     .w_pop           (w_pop),

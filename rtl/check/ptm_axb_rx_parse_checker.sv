@@ -80,13 +80,9 @@ module ptm_axb_rx_parse_checker
     else if (write_commit) commits_seen <= commits_seen + 1'b1;
   end
 
-  // reset state
-  logic in_reset;
-
-  always_ff @(posedge clk) in_reset <= !rst_n;
-
+  // reset state, from the edge after one that sampled rst_n low
   a_quiet_after_reset :
-  assert property (@(posedge clk) in_reset |-> !beat_valid && !write_commit && !write_abort
+  assert property (@(posedge clk) !rst_n |=> !beat_valid && !write_commit && !write_abort
       && !np_push && !rxc_valid && (count == '0) && !log_valid)
   else $error("rx_parse output valid in reset");
 
@@ -112,6 +108,11 @@ module ptm_axb_rx_parse_checker
       {end_overflow, end_malformed, commit, push, poisoned, unsupported, empty_write, cpl_end}
   ))
   else $error("TLP ended with no outcome or several");
+
+  // Inbound reads take the registers of the cycle before the push, which needs one beat.
+  a_np_single_beat :
+  assert property (push |-> tl_rx_sop)
+  else $error("non-posted request of more than one beat queued");
 
   a_outcome_at_end :
   assert property (!tlp_end |-> !(end_overflow || end_malformed || commit || push || poisoned
