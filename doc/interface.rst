@@ -3046,8 +3046,9 @@ withheld) does not time out.
 Inbound requests
 ~~~~~~~~~~~~~~~~
 
-Every TLP from ``tl_rx`` is checked and classified at its arrival. Beats
-while ``tl_link_up`` is low are ignored. After the overflow check of the
+Every TLP from ``tl_rx`` is checked and classified at its arrival. Beats are
+taken from the edge after the one that samples ``tl_link_up`` high up to and
+including the edge that samples it low (D), and ignored otherwise. After the overflow check of the
 receive credits, the cases are, in this order:
 
 .. list-table::
