@@ -27,10 +27,22 @@ command_for() {
       design=rtl/ptm_stack_arb.f
       checkers=(-f rtl/ptm_arb_checkers.f)
       ;;
+    axb)
+      files=(-f dv/axb/tb.f)
+      top=ptm_axb_tb
+      design=rtl/ptm_axi_bridge.f
+      checkers=(-f rtl/ptm_axb_checkers.f)
+      ;;
     sys)
       files=(-f dv/sys/tb.f)
       top=ptm_sys_tb
       checkers=(-f rtl/ptm_checkers.f -f rtl/ptm_stack_arb.f -f rtl/ptm_arb_checkers.f)
+      ;;
+    axbloop)
+      files=(-f dv/axbloop/tb.f)
+      top=ptm_axbloop_tb
+      design=rtl/ptm_axi_bridge.f
+      checkers=(-f rtl/ptm_axb_checkers.f)
       ;;
     *)
       files=(-f "dv/unit/$bench/tb.f")
@@ -45,6 +57,7 @@ command_for() {
       +DLLP_W=*) params+=(--param "DLLP_W=${word#+DLLP_W=}") ;;
       +RANDOM_INIT) params+=(--random-init ptm_adapter) ;;
       +RANDOM_INIT_ARB) params+=(--random-init ptm_stack_arb) ;;
+      +RANDOM_INIT_AXB) params+=(--random-init ptm_axi_bridge) ;;
       +SRAM_MACRO) design=rtl/ptm_adapter_macro.f ;;
     esac
   done
@@ -58,6 +71,8 @@ list_tests() {
   grep -v -e '^\s*#' -e '^\s*$' dv/unit/tests.list 2>/dev/null
   grep -v -e '^\s*#' -e '^\s*$' dv/arb/tests.list 2>/dev/null | sed 's/^/arb /'
   grep -v -e '^\s*#' -e '^\s*$' dv/sys/tests.list 2>/dev/null | sed 's/^/sys /'
+  grep -v -e '^\s*#' -e '^\s*$' dv/axbloop/tests.list 2>/dev/null | sed 's/^/axbloop /'
+  grep -v -e '^\s*#' -e '^\s*$' dv/axb/tests.list 2>/dev/null | sed 's/^/axb /'
 }
 
 run_one() {
