@@ -639,3 +639,135 @@ the transmit unit do, so a message granted at the first start edge after
 link-up is not undone by the registered state that still shows Reset. The
 rules come from the Murphi model ``model/ptm_arb_link.m``, and the model's
 README lists the alternatives that it rejected.
+
+PCIe-to-AXI bridge
+------------------
+
+``ptm_axi_bridge`` has eight units, each in its own file under ``rtl/axb``
+with a checker bound from ``rtl/check``. They talk through the interfaces
+in ``rtl/if/ptm_axb_*``, and every unit samples the configuration it needs
+from ``ptm_axb_cfg_if`` at the edge that accepts a request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - What it holds
+   * - ``ptm_axb_ob_write``, ``ptm_axb_ob_write_src``
+     - AW decode, the DW walk that cuts MWrs, the pack stage that realigns
+       each TLP to lane 0 of a fresh line, the 4 KB outbound posted buffer
+       (two banks of 64 lines), the header queue, B in AW order, and the P
+       class source.
+   * - ``ptm_axb_ob_read``
+     - AR decode, the byte range and lines of each burst, the splitter that
+       issues one MRd per cycle at 4 KB and MRRS boundaries, and the NP queue.
+   * - ``ptm_axb_cpl_rx`` with ``_tags``, ``_slots`` and ``_rd``
+     - The tag free list and timeout, one slot per MRd with its progress in
+       lines, the completion checks and realigner, the 8 KB completion buffer
+       and AXI R.
+   * - ``ptm_axb_rx_parse``
+     - The checks and classification of every received TLP, the receive
+       credits and their return, and the routing to the three units below.
+   * - ``ptm_axb_ib_write``
+     - The 4 KB inbound posted buffer, packed DW by DW, the write records,
+       AW and W on the master port, the window-change wait and
+       ``posted_done``.
+   * - ``ptm_axb_ib_read``
+     - The NP queue, the read ordering gate, AR, the 4 KB completion data
+       buffer, the completion former and the Cpl class source.
+   * - ``ptm_axb_tx_arb``
+     - Class eligibility, credit checks, the round robin and the ``tl_tx``
+       output register with a one-beat skid.
+   * - ``ptm_axb_ctrl``
+     - The APB registers, the window masks, status, counters and the error
+       log.
+
+Buffers
+~~~~~~~
+
+Every buffer is a ``ptm_axb_linebuf``: two single-port banks split by line
+parity, each a ``ptm_ram_1rw`` that maps onto 64 x 256 macros when the
+design is built with ``PTM_SRAM_MACRO``. A write that meets a read of its
+bank waits in a one-line skid and goes in at the next cycle that its bank is
+free. The skid goes ahead of a read, so it never holds more than one line,
+and a read of the line in the skid meets the same bank and waits a cycle,
+so a read always sees every earlier write. A stream that alternates banks
+on both ports never loses a cycle. The completion buffer is two line buffers
+of 128 lines (even and odd lines), because a final completion that starts
+mid-line can need one more line than it has beats, and both are written in
+the same cycle. That makes ten macros: two each for the outbound and inbound
+posted buffers and the completion data buffer, four for the completion
+buffer.
+
+Outbound writes
+~~~~~~~~~~~~~~~
+
+The walk looks at one beat at a time and decides, for each of its eight DWs,
+whether it joins the open TLP. The rules need only the open TLP's first and
+last byte enables, its length and the address, so the decision is a flat
+compare per lane. A beat whose DWs all join the open TLP takes one cycle,
+and a cut inside a beat or a TLP that ends mid-line can cost one more. The
+pack stage rotates the joining DWs to the TLP's
+write position, so the payload sits DW-packed from lane 0 of a fresh line.
+The source fetches lines in the order they were written, whether or not
+their TLP has closed, so the first line is usually waiting when the header
+arrives, and a closing header goes straight to the output when nothing is
+queued. That keeps the last W beat to the MWr's ``sop`` within the
+latency target.
+
+Outbound reads and completions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The AR's lines are reserved in the completion buffer before its first MRd
+is queued. Each MRd registers a slot in completion receive, in line order,
+that counts the lines accepted by completions and the lines released
+through the ordering gate, and from where an error response covers the
+rest. A line at offset k of its slot is ready for R when k is below the
+released count, or when an error covers it. A completion is checked against
+its slot at ``sop`` and rotated into whole lines as it streams in, and it is
+accepted or dropped at ``eop``. Because every completion but a request's
+last ends on a 64-byte boundary, each line is filled by exactly one
+completion.
+
+The free list is an age matrix over the 32 tags, so several tags can return
+in one cycle (quarantine ends, link down) and the head is still the tag that
+has been free longest. A tag's timer is one bit: the first tick after its
+MRd left sets it, and the second expires the request.
+
+The ordering gate is per slot. A slot keeps the posted count that its held
+lines wait for, and releases them all once ``posted_done`` reaches it. A
+later completion of the same slot moves the count on, and an RO completion
+with nothing held is released at once.
+
+Inbound path
+~~~~~~~~~~~~
+
+``ptm_axb_rx_parse`` decodes a TLP at its first beat, charges its credits
+and picks its route, then streams its beats through one register stage. The
+outcome is settled at the last beat, once the beat count is known, so a
+write with a bad count is aborted after its beats went into the posted
+buffer, and the buffer forgets them. Posted writes are packed with no gap
+between them, because the credits allow 32 writes of up to 4 KB in all and
+a line per write would not fit. A zero-length write, a dropped write and a
+message never reach the buffer, so they never hold a read or a completion.
+
+``ptm_axb_ib_write`` issues the records in order. A record to the window of
+the previous AW goes at once, with up to 64 writes waiting for their B, and
+a record to another window waits until the outstanding count is zero.
+``ptm_axb_ib_read`` reserves the read's lines at AR, so R never waits, and
+its former cuts the data into completions as the lines fill and queues each
+one with the P count of its cycle.
+
+Transmit
+~~~~~~~~
+
+The arbiter checks, for each class head, eligibility (an NP head, and a Cpl
+head without RO, only once the P count it carries has started) and the
+credits of each type it needs, and grants round robin from the class after
+the last one granted. The consumed counters add when the ``sop`` is taken
+from the source, one cycle before it can transfer, which is safe because a
+limit only grows within a session. The output register has a one-beat skid,
+so no source's ready depends on ``tl_tx_ready``. At a link drop a ``sop``
+still in the output stage is withdrawn, and the sources discard every TLP
+of the old session as it reaches their output.

@@ -329,3 +329,131 @@ per beat of added latency each way; a DLLP merge at the adapter's full
 whole. The adapter's two-flit rule for an accepted Update_FC holds at the
 adapter's ports, and the specification adds the arbiter's cycles at the
 stacks' ports.
+
+PCIe-to-AXI bridge
+------------------
+
+The bridge's plan had one review of its own, by a reviewer who had the
+requirements and the bridge's plan. The five findings (B1 to B5) and their
+fixes are in the bridge's part of the interface specification. Before the
+ordering units were written, the ordering model (``model/ptm_axb_order.m``)
+checked the fixed plan, and each fault that its broken copies showed is a
+directed test as well (rows M1 to M9). A test named here is in the bridge's
+standalone list (``axb_``) or its looped list (``axb_loop_``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - B1
+     - A read with RO passes a posted write. Outbound: a window with RO, PH
+       credits exhausted, a master writes A (B OKAY once queued) and then
+       reads A, and the MRd leaves ahead of the MWr. Inbound: MWr X then MRd
+       X with RO, and the AR goes out before the write's B.
+     - high
+     - RO never lets a read pass a posted write. NP entries of the transmit
+       arbiter and the inbound read gate ignore RO. RO only lets a
+       completion pass earlier posted writes.
+     - axb_ro_read_outbound, axb_ro_read_inbound, axb_loop_ro, the
+       ordering model, the transmit arbiter's checker
+   * - B2
+     - Inbound MWr D (data) then MWr F (flag, another window) issued back to
+       back on one AWID. AXI4 orders same-ID writes only per peripheral and
+       for Device memory, so F commits first and a local reader sees the
+       flag before the data.
+     - high
+     - Inbound writes are Device non-bufferable, each inbound window is one
+       peripheral, and a write to a different window waits until every
+       earlier write is done. The fabric requirement is in the
+       specification. The benches' memories reorder same-ID writes to
+       different windows unless the bridge ordered them.
+     - axb_data_flag, axb_loop_flag, the planted fault that drops the wait
+       (mutant table)
+   * - B3
+     - Link down while the inbound posted buffer is full with AWREADY low.
+       The link returns and re-advertises PH 32 and PD 256, 16 more MWr
+       find no room, and the old writes' credit returns later give the
+       partner 8 KB of credit for a 4 KB buffer. The same for NPH.
+     - high
+     - At link down inbound TLPs not yet started on AXI are discarded and
+       counted, old-session credits are never returned, and
+       ``tl_rx_buffers_empty`` stays low until the inbound buffers are
+       empty. The transaction layer raises the link only after it rises.
+     - axb_buffers_full_link, axb_loop_link_toggle
+   * - B4
+     - Tag 7 times out (SLVERR) and is reused at once for a read of the same
+       size and lower address. The late CplD for the old request matches
+       and its data is returned as OKAY for the new one.
+     - high
+     - A timed-out tag is quarantined for one more full timeout period (or
+       until link down), and free tags are handed out in FIFO order.
+     - axb_tag_reuse, axb_cpl_timeout, the completion receive unit's
+       testbench, the ordering model
+   * - B5
+     - The target of 0.9 on ``tl_tx`` and on each AXI data channel at once
+       needs 1.8 payload beats per cycle on a 256-bit ``tl_tx``, which
+       carries at most 1.0.
+     - medium
+     - The target is at least 0.9 payload beats per cycle summed on
+       ``tl_tx``, neither MWr nor CplD below 0.4, with ``tl_rx`` drained at
+       the partner's full rate. No requirement changed.
+     - axb_perf_mixed
+   * - M1
+     - An MRd passes an earlier MWr, with RO or without, while P credits
+       are withheld.
+     - high
+     - As B1.
+     - axb_ro_read_outbound
+   * - M2
+     - A CplD without RO passes an earlier MWr.
+     - high
+     - Cpl entries carry the count of P queued before them.
+     - axb_tx_credits
+   * - M3
+     - The window-change wait is left out.
+     - high
+     - As B2.
+     - axb_data_flag, axb_loop_flag
+   * - M4
+     - The inbound read gate honours RO.
+     - high
+     - As B1.
+     - axb_ro_read_inbound
+   * - M5
+     - Completion receive returns data before ``posted_done`` reached the
+       completion's count.
+     - high
+     - The completion ordering gate.
+     - axb_cpl_gate
+   * - M6
+     - A quarantined tag is freed at once.
+     - high
+     - As B4.
+     - axb_tag_reuse
+   * - M7
+     - Credits of the old session are returned after link up.
+     - high
+     - As B3.
+     - axb_buffers_full_link
+   * - M8
+     - Flow control is initialized before ``tl_rx_buffers_empty`` rises.
+     - high
+     - As B3.
+     - axb_loop_link_toggle
+   * - M9
+     - A write discarded at link down never counts as done, so a read of
+       the new session waits for ever.
+     - high
+     - A discarded write counts in ``posted_done`` in order.
+     - axb_link_flap
+
+For the bridge the reviewer recomputed the completion buffer: a
+100-cycle completion latency at 32 bytes per cycle keeps about 3.2 KB (13
+reads of 256 bytes) in flight, within 8 KB and 32 tags, and a 50-cycle AXI
+read latency keeps about 1.6 KB in flight, within the 4 KB inbound
+completion data buffer.

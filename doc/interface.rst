@@ -2736,7 +2736,9 @@ Length field. DW n of a beat is bits 32n+31 to 32n, and byte n of a DW is
 bits 8n+7 to 8n, the lowest address first. A TLP without payload is one beat
 with ``sop`` and ``eop``. A TLP with payload has ceil(Length / 8) beats, and
 the DWs past Length in its last beat are don't care. Beats of one TLP may
-have idle cycles between them on both ports.
+have idle cycles between them on both ports. Once ``tl_tx_valid`` is high it
+stays high with the beat unchanged until the beat transfers, except that a
+``sop`` beat not yet transferred may be withdrawn at D + 1 of a link down.
 
 Header DW n is ``hdr[32n+31:32n]``. Within a DW the fields sit where PCIe
 draws them, so bit 31 of DW0 is bit 7 of the first header byte:
