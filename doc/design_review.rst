@@ -359,7 +359,8 @@ standalone list (``axb_``) or its looped list (``axb_loop_``).
      - RO never lets a read pass a posted write. NP entries of the transmit
        arbiter and the inbound read gate ignore RO. RO only lets a
        completion pass earlier posted writes.
-     - axb_ro_read_outbound, axb_ro_read_inbound, axb_loop_ro, the
+     - axb_order_mrd_after_p, axb_ro_read_outbound, axb_ro_read_inbound,
+       axb_loop_ro, the
        ordering model, the transmit arbiter's checker
    * - B2
      - Inbound MWr D (data) then MWr F (flag, another window) issued back to
@@ -384,7 +385,8 @@ standalone list (``axb_``) or its looped list (``axb_loop_``).
        counted, old-session credits are never returned, and
        ``tl_rx_buffers_empty`` stays low until the inbound buffers are
        empty. The transaction layer raises the link only after it rises.
-     - axb_buffers_full_link, axb_loop_link_toggle
+     - axb_buffers_full_link, axb_link_owed_credits, axb_fc_init_wait,
+       axb_loop_link_toggle
    * - B4
      - Tag 7 times out (SLVERR) and is reused at once for a read of the same
        size and lower address. The late CplD for the old request matches
@@ -408,12 +410,12 @@ standalone list (``axb_``) or its looped list (``axb_loop_``).
        are withheld.
      - high
      - As B1.
-     - axb_ro_read_outbound
+     - axb_order_mrd_after_p, axb_ro_read_outbound
    * - M2
      - A CplD without RO passes an earlier MWr.
      - high
      - Cpl entries carry the count of P queued before them.
-     - axb_tx_credits
+     - axb_order_cpl_after_p
    * - M3
      - The window-change wait is left out.
      - high
@@ -439,18 +441,18 @@ standalone list (``axb_``) or its looped list (``axb_loop_``).
      - Credits of the old session are returned after link up.
      - high
      - As B3.
-     - axb_buffers_full_link
+     - axb_link_owed_credits, axb_buffers_full_link
    * - M8
      - Flow control is initialized before ``tl_rx_buffers_empty`` rises.
      - high
      - As B3.
-     - axb_loop_link_toggle
+     - axb_fc_init_wait, axb_loop_link_toggle
    * - M9
      - A write discarded at link down never counts as done, so a read of
        the new session waits for ever.
      - high
      - A discarded write counts in ``posted_done`` in order.
-     - axb_link_flap
+     - axb_link_discard_done, axb_link_flap
 
 For the bridge the reviewer recomputed the completion buffer: a
 100-cycle completion latency at 32 bytes per cycle keeps about 3.2 KB (13

@@ -92,9 +92,10 @@ module ptm_axb_tb_link_rx
   tlp_c rx_log[$];
   bit rx_log_on;
 
-  // TLP being sent, and those whose last beat went out at this edge
+  // TLP being sent, and those whose last beat went out at this edge with the link state there
   tlp_c now;
   tlp_c arrived[$];
+  bit arrived_down[$];
   int beat;
   bit now_counts;
 
@@ -270,7 +271,7 @@ module ptm_axb_tb_link_rx
     return e;
   endfunction
 
-  function automatic void classify(tlp_c t);
+  function automatic void classify(tlp_c t, bit link_down);
     ptm_req_hdr_t r = unpack_req_hdr(t.hdr);
     bit [4:0] kind = t.tlp_type();
     bit free = !settled(t.sop_edge);
@@ -325,6 +326,9 @@ module ptm_axb_tb_link_rx
       q.next_byte = r.address + 64'(first_enabled(r.first_be));
       q.stop = q.next_byte + 64'(q.bytes);
       q.session = session;
+      // A request whose last beat meets a link down is ignored or discarded at once, so it is
+      // abandoned here: the sweep at the link-down edge has already run.
+      q.abandoned = link_down;
       if (waiting.exists(q.tag)) tb_error($sformatf("bench reused its own tag %0d", q.tag));
       if (outcome == IB_GOOD) begin
         ib_exp_c e = new();
@@ -486,7 +490,10 @@ module ptm_axb_tb_link_rx
         if (now.has_data() && now.is_cpl()) cpld_beats++;
         beat++;
         if (beat == now.beats()) begin
-          if (now_counts) arrived.push_back(now);
+          if (now_counts) begin
+            arrived.push_back(now);
+            arrived_down.push_back(!tl_link_up);
+          end
           now = null;
         end
       end
@@ -613,7 +620,7 @@ module ptm_axb_tb_link_rx
   // A TLP is judged after the edge of its last beat, so that a register write at that edge
   // counts as one that met it. Completions are checked after that at the same edge.
   always @(negedge clk) begin
-    while (arrived.size() > 0) classify(arrived.pop_front());
+    while (arrived.size() > 0) classify(arrived.pop_front(), arrived_down.pop_front());
     while (tx_cpls.size() > 0) check_completion(tx_cpls.pop_front());
   end
 
