@@ -455,6 +455,7 @@ module ptm_axb_tb
   `include "ptm_axb_tb_errors.svh"
   `include "ptm_axb_tb_flow.svh"
   `include "ptm_axb_tb_order.svh"
+  `include "ptm_axb_tb_wrap.svh"
   `include "ptm_axb_tb_perf.svh"
   `include "ptm_axb_tb_cases.svh"
 

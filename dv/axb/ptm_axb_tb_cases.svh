@@ -490,6 +490,8 @@ task automatic run_case(string test);
     "axb_tag_reuse": case_tag_reuse();
     "axb_order_mrd_after_p": case_order_mrd_after_p();
     "axb_order_cpl_after_p": case_order_cpl_after_p();
+    "axb_gate_wrap_inbound": case_gate_wrap_inbound();
+    "axb_gate_wrap_outbound": case_gate_wrap_outbound();
     "axb_link_discard_done": case_link_discard_done();
     "axb_fc_init_wait": case_fc_init_wait();
     "axb_link_owed_credits": case_link_owed_credits();

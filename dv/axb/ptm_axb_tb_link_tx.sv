@@ -482,6 +482,11 @@ module ptm_axb_tb_link_tx
     end
   end
 
+  // a flow-control update beyond the released credits, for directed tests
+  function automatic void grant(int n, int amount);
+    limit[n] = (limit[n] + amount) % (1 << width(n));
+  endfunction
+
   // withheld requests, for directed tests
   function automatic int withheld();
     int count = 0;
