@@ -16,6 +16,10 @@ lint_off -rule UNUSEDSIGNAL -file "*ptm_axb_ib_read.sv" -match "*m_axi_rid*"
 lint_off -rule UNUSEDSIGNAL -file "*ptm_axb_ib_read.sv" -match "*m_axi_rlast*"
 lint_off -rule UNUSEDSIGNAL -file "*ptm_axb_ib_read.sv" -match "*_full'*"
 lint_off -rule UNUSEDSIGNAL -file "*ptm_axb_ib_read.sv" -match "*_level'*"
+// The NP queues decide their ordering inside the wait FIFO, so the head entry's own count is read
+// only by the bound checkers.
+lint_off -rule UNUSEDSIGNAL -file "*ptm_axb_ob_read.sv" -match "*np_p_count*"
+lint_off -rule UNUSEDSIGNAL -file "*ptm_axb_ib_read.sv" -match "*np_head_seq*"
 // Completion receive bounds its AR queue by the full flag alone, and its R walk finds lines from
 // the beat addresses, so the descriptor's line count is not read there. The R issue and the fill
 // starting point are read only by its bound checker.

@@ -7,3 +7,4 @@ rtl/check/ptm_axb_tx_arb_checker.sv
 rtl/check/ptm_axb_cpl_rx_checker.sv
 rtl/check/ptm_axb_ib_read_checker.sv
 rtl/check/ptm_axb_ib_write_checker.sv
+rtl/check/ptm_axb_wait_fifo_checker.sv

@@ -12,6 +12,7 @@ rtl/if/ptm_axb_rxc_if.sv
 rtl/lib/ptm_ram_1rw.sv
 rtl/lib/ptm_fifo.sv
 rtl/lib/ptm_axb_linebuf.sv
+rtl/axb/ptm_axb_wait_fifo.sv
 rtl/axb/ptm_axb_ob_write_src.sv
 rtl/axb/ptm_axb_ob_write.sv
 rtl/axb/ptm_axb_ob_read.sv

@@ -137,7 +137,9 @@ module ptm_axb_cpl_slots
     end
 
     // Held lines wait for wait_seq. A new completion joins them and moves wait_seq on, except
-    // an RO one, which waits with the older lines rather than pass them.
+    // an RO one, which waits with the older lines rather than pass them. Every slot compares in
+    // every cycle and releases its lines at once, so posted_done can never run half the
+    // sequence space past lines still held and make the compare read "not reached" again.
     always_ff @(posedge clk) begin
       if (pushed_here) begin
         slot[s].tag <= push_tag;

@@ -100,7 +100,7 @@ module ptm_axb_ib_read
     logic [CPL_LINES_W-1:0] lines;
     logic [CPL_LINES_W-1:0] beats;
     logic [SPACE_W-1:0]     free_lines;
-    logic [SEQ_W-1:0]       p_count;
+    logic                   first;
   } cpl_desc_t;
 
   // one beat on its way to tx_arb
@@ -108,10 +108,10 @@ module ptm_axb_ib_read
     logic                 sop;
     logic                 eop;
     logic                 drop;
+    logic                 first;
     logic                 last;
     logic [HDR_W-1:0]     hdr;
     logic [DCREDIT_W-1:0] dcredits;
-    logic [SEQ_W-1:0]     p_count;
     logic                 ro;
   } out_beat_t;
 
@@ -120,9 +120,11 @@ module ptm_axb_ib_read
 
   np_slot_t                  np_in;
   np_slot_t                  np_head;
+  logic     [     SEQ_W-1:0] np_head_seq;
   logic                      np_empty;
   logic                      np_full;
   logic     [$clog2(JOBS):0] np_level;
+  logic                      gate_open;
   logic     [DW_COUNT_W-1:0] np_dws;
   logic     [           1:0] lead_bytes;
   logic     [           1:0] trail_bytes;
@@ -180,27 +182,29 @@ module ptm_axb_ib_read
     end
   end
 
-  ptm_fifo #(
+  // The read ordering gate: an entry is clear once posted_done has reached its posted_seq.
+  ptm_axb_wait_fifo #(
       .WIDTH($bits(np_slot_t)),
       .DEPTH(NP_QUEUE_DEPTH)
   ) u_np_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (np.push),
-      .push_data(np_in),
-      .pop      (np_pop),
-      .pop_data (np_head),
-      .empty    (np_empty),
-      .full     (np_full),
-      .level    (np_level)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count      (order.posted_done),
+      .push       (np.push),
+      .push_data  (np_in),
+      .push_seq   (np.entry.posted_seq),
+      .pop        (np_pop),
+      .pop_data   (np_head),
+      .pop_seq    (np_head_seq),
+      .pop_reached(gate_open),
+      .empty      (np_empty),
+      .full       (np_full),
+      .level      (np_level)
   );
 
   // ------------------------------------------------------------------------------------------
   // head of the NP queue: gate, space, AR
 
-  logic [      SEQ_W-1:0] gate_diff;
-  logic                   gate_open;
   logic [    SPACE_W-1:0] reserved;
   logic [    SPACE_W-1:0] freed;
   logic                   space_ok;
@@ -220,8 +224,6 @@ module ptm_axb_ib_read
   logic [JOB_COUNT_W-1:0] job_count;
   logic                   job_pop;
 
-  assign gate_diff = order.posted_done - np_head.entry.posted_seq;
-  assign gate_open = !gate_diff[SEQ_W-1];
   assign space_ok = ((SPACE_W + 1)'(reserved) + (SPACE_W + 1)'(np_head.lines))
       <= (SPACE_W + 1)'(IB_CPL_LINES);
   assign job_room = (job_count != JOB_COUNT_W'(JOBS)) || job_pop;
@@ -432,7 +434,6 @@ module ptm_axb_ib_read
   logic                                     drop_now;
   logic                                     consume;
   logic                                     out_push;
-  logic                                     req_dropped;
 
   logic                                     stage_beat_valid;
   logic         [               DATA_W-1:0] aligned;
@@ -569,7 +570,7 @@ module ptm_axb_ib_read
 
   always_comb begin
     desc_push = plan;
-    desc_push.p_count = order.p_queued;
+    desc_push.first = form_first;
     if (form_error) begin
       desc_push.data = 1'b0;
       desc_push.last = 1'b1;
@@ -599,20 +600,27 @@ module ptm_axb_ib_read
     end
   end
 
-  ptm_fifo #(
+  // Each completion waits for the P TLPs queued before it, and is clear once they have started.
+  logic [SEQ_W-1:0] desc_p_count;
+  logic             desc_p_clear;
+
+  ptm_axb_wait_fifo #(
       .WIDTH($bits(cpl_desc_t)),
       .DEPTH(CPL_QUEUE_DEPTH)
   ) u_cpl_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (cpl_push),
-      .push_data(desc_push),
-      .pop      (slot_first),
-      .pop_data (desc_head),
-      .empty    (cpl_empty),
-      .full     (cpl_full),
-      .level    (cpl_level)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count      (order.p_sent),
+      .push       (cpl_push),
+      .push_data  (desc_push),
+      .push_seq   (order.p_queued),
+      .pop        (slot_first),
+      .pop_data   (desc_head),
+      .pop_seq    (desc_p_count),
+      .pop_reached(desc_p_clear),
+      .empty      (cpl_empty),
+      .full       (cpl_full),
+      .level      (cpl_level)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -654,6 +662,28 @@ module ptm_axb_ib_read
     if (slot_first) cur <= desc_head;
   end
 
+  // P order of the completion being walked
+  // It can wait here behind the beats of the one before, so it keeps comparing like a queue entry.
+  logic [SEQ_W-1:0] cur_p_count;
+  logic             cur_p_clear;
+  logic             cur_p_clear_now;
+  logic [SEQ_W-1:0] slot_p_count;
+  logic             slot_p_clear;
+
+  assign cur_p_clear_now = cur_p_clear || seq_reached(order.p_sent, cur_p_count);
+  assign slot_p_count = cur_valid ? cur_p_count : desc_p_count;
+  assign slot_p_clear = cur_valid ? cur_p_clear_now : desc_p_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cur_p_count <= '0;
+      cur_p_clear <= 1'b0;
+    end else if (slot_first || cur_valid) begin
+      cur_p_count <= slot_p_count;
+      cur_p_clear <= slot_p_clear;
+    end
+  end
+
   // beat stage
   always_comb begin
     slot_hdr.fmt = slot_desc.data ? FMT_3DW_DATA : FMT_3DW;
@@ -690,10 +720,10 @@ module ptm_axb_ib_read
       stage_beat.sop      <= (beat_index == '0);
       stage_beat.eop      <= slot_drop || (beat_index == slot_desc.beats - 1'b1);
       stage_beat.drop     <= slot_drop;
+      stage_beat.first    <= slot_desc.first;
       stage_beat.last     <= slot_desc.last;
       stage_beat.hdr      <= pack_cpl_hdr(slot_hdr);
       stage_beat.dcredits <= slot_desc.data ? data_credits(slot_desc.length) : '0;
-      stage_beat.p_count  <= slot_desc.p_count;
       stage_beat.ro       <= slot_desc.ro;
     end
   end
@@ -723,8 +753,46 @@ module ptm_axb_ib_read
     if (stage_zero) aligned = '0;
   end
 
+  // P order of the beats in the stage and the output FIFO, checked every cycle as in the queue
+  logic [    SEQ_W-1:0] stage_p_count;
+  logic                 stage_p_clear;
+  logic                 stage_p_clear_now;
+  logic [    SEQ_W-1:0] out_p_count       [OUT_DEPTH];
+  logic [OUT_DEPTH-1:0] out_p_clear;
+  logic [OUT_DEPTH-1:0] out_p_clear_now;
+  logic                 show_p_clear;
+
+  assign stage_p_clear_now = stage_p_clear || seq_reached(order.p_sent, stage_p_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_p_count <= '0;
+      stage_p_clear <= 1'b0;
+    end else if (slot_go) begin
+      stage_p_count <= slot_p_count;
+      stage_p_clear <= slot_p_clear;
+    end
+  end
+
+  for (genvar i = 0; i < OUT_DEPTH; i++) begin : g_out_order
+    assign out_p_clear_now[i] = out_p_clear[i] || seq_reached(order.p_sent, out_p_count[i]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_p_count[i] <= '0;
+        out_p_clear[i] <= 1'b0;
+      end else if (out_push && (out_tail == OUT_W'(i))) begin
+        out_p_count[i] <= stage_p_count;
+        out_p_clear[i] <= stage_p_clear_now;
+      end else begin
+        out_p_clear[i] <= out_p_clear_now[i];
+      end
+    end
+  end
+
   // output: the live beat, or the oldest beat waiting
   assign show = (out_level == '0) ? stage_beat : out_fifo[out_head];
+  assign show_p_clear = (out_level == '0) ? stage_p_clear_now : out_p_clear_now[out_head];
   assign show_data = (out_level == '0) ? aligned : out_data[out_head];
   assign show_valid = (out_level != '0) || stage_beat_valid;
 
@@ -735,18 +803,15 @@ module ptm_axb_ib_read
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_level   <= '0;
-      out_head    <= '0;
-      out_tail    <= '0;
-      dropping    <= 1'b0;
-      req_dropped <= 1'b0;
+      out_level <= '0;
+      out_head  <= '0;
+      out_tail  <= '0;
+      dropping  <= 1'b0;
     end else begin
       if (out_push) out_tail <= out_tail + 1'b1;
       if (consume && (out_level != '0)) out_head <= out_head + 1'b1;
       out_level <= out_level + (OUT_W + 1)'(out_push) - (OUT_W + 1)'(consume && (out_level != '0));
       if (consume && drop_now) dropping <= !show.eop;
-      if (consume && show.eop && show.last) req_dropped <= 1'b0;
-      else if (consume && drop_now && show.sop) req_dropped <= 1'b1;
     end
   end
 
@@ -763,7 +828,7 @@ module ptm_axb_ib_read
   assign tlp.hdr = show.hdr;
   assign tlp.data = show_data;
   assign tlp.dcredits = show.dcredits;
-  assign tlp.p_count = show.p_count;
+  assign tlp.p_clear = show_p_clear;
   assign tlp.ro = show.ro;
 
   // ------------------------------------------------------------------------------------------
@@ -776,6 +841,47 @@ module ptm_axb_ib_read
 
   assign cpl_discard = consume && drop_now && show.sop;
 
+  // reads that lose a completion at a link drop
+  // The lost completions of all reads follow one another in Cpl order: up to two that tx_arb
+  // withdraws from its output stage after we handed them over, then those we drop here. A read
+  // counts at its first lost completion, which is the first one lost overall or the first
+  // completion of its read. req_dropped marks a read that has counted and has more to come.
+  localparam int LOST_W = 2;
+
+  logic              handed_sop;
+  logic              handed_first;
+  logic              read_closed;
+  logic              req_dropped;
+  logic              withdrawn_any;
+  logic              counted_before;
+  logic [LOST_W-1:0] lost_now;
+  logic [LOST_W-1:0] lost_total;
+  logic [LOST_W-1:0] lost_pending;
+
+  assign handed_sop = consume && !drop_now && show.sop;
+  assign withdrawn_any = (tlp.withdrawn != '0);
+  assign counted_before = withdrawn_any ? !read_closed : req_dropped;
+  assign lost_now = LOST_W'(withdrawn_any)
+      + LOST_W'((tlp.withdrawn == 2'd2) && handed_first)
+      + LOST_W'(cpl_discard && !counted_before);
+  assign lost_total = lost_pending + lost_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handed_first <= 1'b0;
+      read_closed  <= 1'b1;
+      req_dropped  <= 1'b0;
+      lost_pending <= '0;
+    end else begin
+      if (handed_sop) handed_first <= show.first;
+      if (consume) read_closed <= show.eop && show.last;
+      if (consume && show.eop && show.last) req_dropped <= 1'b0;
+      else if (cpl_discard) req_dropped <= 1'b1;
+      else if (withdrawn_any) req_dropped <= !read_closed;
+      lost_pending <= lost_total - LOST_W'(lost_total != '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
@@ -787,7 +893,7 @@ module ptm_axb_ib_read
       count_q[CNT_RX_DISCARD] <= np_discard;
       count_q[CNT_M_AXI_ERR] <= r_first_error;
       count_q[CNT_TX_DISCARD] <= cpl_discard;
-      count_q[CNT_CPL_DISCARD] <= cpl_discard && !req_dropped;
+      count_q[CNT_CPL_DISCARD] <= (lost_total != '0);
       error_q[ERR_LINK_DOWN] <= np_discard || cpl_discard;
       error_q[ERR_M_AXI] <= r_first_error;
       idle_q <= np_empty && !np.push && (job_count == '0) && (reserved == '0) && !arvalid_q

@@ -2,7 +2,8 @@
 // its byte range, buffer lines and error response one stage later. A read's descriptor goes to
 // completion receive once its lines are free, and at the same edge the splitter takes the read and
 // issues one MRd per cycle at every MRRS-aligned boundary, each with a tag and its line in the
-// completion buffer. The MRd headers wait in the NP queue with the P count of their queueing cycle.
+// completion buffer. The MRd headers wait in the NP queue with the P count of their queueing cycle,
+// and each entry notes when every P TLP queued before it has started.
 module ptm_axb_ob_read
   import ptm_axb_pkg::*;
 #(
@@ -63,11 +64,6 @@ module ptm_axb_ob_read
     axi_page_t             offset_mask;
     pcie_page_t            pcie_page;
   } ar_entry_t;
-
-  typedef struct packed {
-    logic [SEQ_W-1:0] p_count;
-    logic [HDR_W-1:0] hdr;
-  } np_entry_t;
 
   // ------------------------------------------------------------------------------------------
   // window decode at the AR handshake
@@ -408,15 +404,13 @@ module ptm_axb_ob_read
   // ------------------------------------------------------------------------------------------
   // NP queue
 
-  np_entry_t                         np_push_entry;
-  np_entry_t                         np_head;
-  logic                              np_empty;
-  logic      [$clog2(OB_NP_DEPTH):0] np_level;
-  logic                              np_take;
-  logic                              draining;
-
-  assign np_push_entry.p_count = order.p_queued;
-  assign np_push_entry.hdr = mrd_hdr;
+  logic [            HDR_W-1:0] np_head;
+  logic                         np_empty;
+  logic [$clog2(OB_NP_DEPTH):0] np_level;
+  logic [            SEQ_W-1:0] np_p_count;
+  logic                         np_p_clear;
+  logic                         np_take;
+  logic                         draining;
 
   // After a link drop we pop the queue one entry a cycle, so that each discard is counted, and
   // hold new MRds back until it is empty, so that no stale tag goes out after the link returns.
@@ -432,31 +426,34 @@ module ptm_axb_ob_read
     end
   end
 
-  ptm_fifo #(
-      .WIDTH($bits(np_entry_t)),
+  ptm_axb_wait_fifo #(
+      .WIDTH(HDR_W),
       .DEPTH(OB_NP_DEPTH)
   ) u_np_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .push     (issue),
-      .push_data(np_push_entry),
-      .pop      (np_take || np_discard),
-      .pop_data (np_head),
-      .empty    (np_empty),
-      .full     (np_full),
-      .level    (np_level)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .count      (order.p_sent),
+      .push       (issue),
+      .push_data  (mrd_hdr),
+      .push_seq   (order.p_queued),
+      .pop        (np_take || np_discard),
+      .pop_data   (np_head),
+      .pop_seq    (np_p_count),
+      .pop_reached(np_p_clear),
+      .empty      (np_empty),
+      .full       (np_full),
+      .level      (np_level)
   );
 
   // NP source
   assign tlp.valid = !np_empty && !flush_mode;
   assign tlp.sop = 1'b1;
   assign tlp.eop = 1'b1;
-  assign tlp.hdr = np_head.hdr;
+  assign tlp.hdr = np_head;
   assign tlp.data = '0;
   assign tlp.dcredits = '0;
-  assign tlp.p_count = np_head.p_count;
-  assign tlp.ro = np_head.hdr[H_RO_BIT];
+  assign tlp.p_clear = np_p_clear;
+  assign tlp.ro = np_head[H_RO_BIT];
 
   // ------------------------------------------------------------------------------------------
   // events

@@ -279,7 +279,7 @@ module ptm_axb_ob_write_src
   assign tlp.hdr = h_hdr;
   assign tlp.data = o_data;
   assign tlp.dcredits = h_dcredits;
-  assign tlp.p_count = '0;
+  assign tlp.p_clear = 1'b1;
   assign tlp.ro = h_ro;
 
   assign take = tlp.valid && tlp.ready;

@@ -25,6 +25,7 @@ module ptm_axb_tx_arb
 
     ptm_axb_cfg_if.unit     cfg,
     ptm_axb_event_if.unit   ev,
+    ptm_axb_order_if.tx_arb order,
     ptm_axb_tlp_if.dst      p,
     ptm_axb_tlp_if.dst      np,
     ptm_axb_tlp_if.dst      cpl,
@@ -60,13 +61,6 @@ module ptm_axb_tx_arb
     logic [FC_DATA_W-1:0] left;
     left = limit - consumed - FC_DATA_W'(needed);
     return !left[FC_DATA_W-1] || (left[FC_DATA_W-2:0] == '0);
-  endfunction
-
-  // every P TLP counted in p_count has started
-  function automatic logic p_reached(input logic [SEQ_W-1:0] sent, input logic [SEQ_W-1:0] count);
-    logic [SEQ_W-1:0] ahead;
-    ahead = sent - count;
-    return !ahead[SEQ_W-1];
   endfunction
 
   // sources
@@ -135,12 +129,15 @@ module ptm_axb_tx_arb
   end
 
   // ordering
+  // The sources work out p_clear from p_sent, entry by entry, since only they can watch an entry
+  // for as long as it waits.
   logic [  SEQ_W-1:0] p_sent;
   logic [CLASSES-1:0] eligible;
 
   assign eligible[CLASS_P]   = 1'b1;
-  assign eligible[CLASS_NP]  = p_reached(p_sent, np.p_count);
-  assign eligible[CLASS_CPL] = cpl.ro || p_reached(p_sent, cpl.p_count);
+  assign eligible[CLASS_NP]  = np.p_clear;
+  assign eligible[CLASS_CPL] = cpl.ro || cpl.p_clear;
+  assign order.p_sent        = p_sent;
 
   // arbitration
   logic                busy;
@@ -308,6 +305,18 @@ module ptm_axb_tx_arb
   assign sop_sent = out_valid && tl_tx_ready && out_beat.sop;
   assign sent_status = out_beat.hdr[H_STATUS_LSB+:3];
   assign discards = DISCARD_W'(out_kill) + DISCARD_W'(skid_kill && skid_beat.sop);
+
+  // sops cut per class, for the sources' own accounting
+  logic [DISCARD_W-1:0] withdrawn[CLASSES];
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_withdrawn
+    assign withdrawn[c] = DISCARD_W'(out_kill && (out_beat.tlp_class == CLASS_W'(c)))
+        + DISCARD_W'(skid_kill && skid_beat.sop && (skid_beat.tlp_class == CLASS_W'(c)));
+  end
+
+  assign p.withdrawn   = withdrawn[CLASS_P];
+  assign np.withdrawn  = withdrawn[CLASS_NP];
+  assign cpl.withdrawn = withdrawn[CLASS_CPL];
 
   // Two TLPs can be cut at one edge, and each takes its own pulse of the discard count.
   always_ff @(posedge clk) begin

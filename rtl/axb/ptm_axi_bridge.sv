@@ -314,6 +314,7 @@ module ptm_axi_bridge
       .tl_tx_fc_inf(tl_tx_fc_inf),
       .cfg         (cfg.unit),
       .ev          (ev_tx_arb.unit),
+      .order       (order.tx_arb),
       .p           (tlp_p.dst),
       .np          (tlp_np.dst),
       .cpl         (tlp_cpl.dst),

@@ -35,8 +35,8 @@ module ptm_axb_ob_read_checker
     input logic                      mrd_valid,
     input ptm_mrd_desc_t             mrd,
     input logic          [HDR_W-1:0] mrd_hdr,
-    input logic          [SEQ_W-1:0] push_p_count,
     input logic          [SEQ_W-1:0] p_queued,
+    input logic          [SEQ_W-1:0] p_sent,
 
     // NP queue and source
     input logic                 np_full,
@@ -49,17 +49,48 @@ module ptm_axb_ob_read_checker
     input logic                 tlp_eop,
     input logic [    HDR_W-1:0] tlp_hdr,
     input logic [DCREDIT_W-1:0] tlp_dcredits,
-    input logic [    SEQ_W-1:0] tlp_p_count,
+    input logic [    SEQ_W-1:0] head_p_count,
+    input logic                 tlp_p_clear,
     input logic                 tlp_ro
 );
 
   localparam int DEPTH = OB_NP_DEPTH;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int BYTES_W = 14;
+  localparam int GHOST_W = 32;
 
   logic link_gone;
 
   assign link_gone = !link_up || link_drop;
+
+  // P TLPs queued and started, as counts that never wrap in a test
+  // Each follows its modular count by the step it took since the cycle before. p_queued steps
+  // back at a link drop, by the P TLPs discarded there.
+  logic [  SEQ_W-1:0] p_queued_before;
+  logic [  SEQ_W-1:0] p_sent_before;
+  logic [GHOST_W-1:0] ghost_queued_before;
+  logic [GHOST_W-1:0] ghost_sent_before;
+  logic [GHOST_W-1:0] ghost_queued;
+  logic [GHOST_W-1:0] ghost_sent;
+  logic [GHOST_W-1:0] p_waiting;
+
+  assign ghost_queued = ghost_queued_before + GHOST_W'($signed(SEQ_W'(p_queued - p_queued_before)));
+  assign ghost_sent = ghost_sent_before + GHOST_W'(SEQ_W'(p_sent - p_sent_before));
+  assign p_waiting = ghost_queued - ghost_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p_queued_before <= '0;
+      p_sent_before <= '0;
+      ghost_queued_before <= '0;
+      ghost_sent_before <= '0;
+    end else begin
+      p_queued_before <= p_queued;
+      p_sent_before <= p_sent;
+      ghost_queued_before <= ghost_queued;
+      ghost_sent_before <= ghost_sent;
+    end
+  end
 
   // expected split of the read being issued
   // Rebuilt from the AR fields alone: the bytes still to go, the next MRd's first byte and how
@@ -119,11 +150,11 @@ module ptm_axb_ob_read_checker
       : (4'b1111 << mrd.addr[1:0]);
   assign want_last_be = (want_length == 10'd1) ? 4'b0000 : (4'b1111 >> (2'd3 - mrd_last[1:0]));
 
-  // reference NP queue
-  logic [SEQ_W-1:0] ref_p_count[DEPTH];
-  logic [HDR_W-1:0] ref_hdr    [DEPTH];
-  logic [PTR_W-1:0] ref_head;
-  logic [PTR_W-1:0] ref_tail;
+  // reference NP queue, each MRd with the P TLPs queued before it
+  logic [GHOST_W-1:0] ref_p_before[DEPTH];
+  logic [  HDR_W-1:0] ref_hdr     [DEPTH];
+  logic [  PTR_W-1:0] ref_head;
+  logic [  PTR_W-1:0] ref_tail;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,7 +162,7 @@ module ptm_axb_ob_read_checker
       ref_tail <= '0;
     end else begin
       if (mrd_valid && !np_full) begin
-        ref_p_count[ref_tail] <= p_queued;
+        ref_p_before[ref_tail] <= ghost_queued;
         ref_hdr[ref_tail] <= mrd_hdr;
         ref_tail <= ref_tail + 1'b1;
       end
@@ -254,9 +285,6 @@ module ptm_axb_ob_read_checker
         )
     );
 
-  a_push_p_count :
-  assert property (mrd_valid |-> push_p_count == p_queued)
-  else $error("MRd queued without the P count of its cycle");
 
   // NP queue
   a_no_push_full :
@@ -274,8 +302,23 @@ module ptm_axb_ob_read_checker
   // NP source
   a_np_order :
   assert property (tlp_valid |-> (tlp_hdr == ref_hdr[ref_head])
-      && (tlp_p_count == ref_p_count[ref_head]))
+      && (head_p_count == SEQ_W'(ref_p_before[ref_head])))
   else $error("NP head is not the oldest queued MRd");
+
+  // PCIe ordering: an MRd starts only after every P TLP queued before it has started, and it is
+  // offered as clear as soon as they have, however long it waited
+  a_np_after_p :
+  assert property (tlp_valid && tlp_ready |-> $signed(ghost_sent - ref_p_before[ref_head]) >= 0)
+  else $error("MRd started before a P TLP queued ahead of it");
+
+  // The compare at the push is exact only while fewer than half the sequence space of P TLPs wait.
+  a_p_waiting :
+  assert property (p_waiting < GHOST_W'(2 ** (SEQ_W - 1)))
+  else $error("%0d P TLPs queued and not started", $sampled(p_waiting));
+
+  a_np_clear :
+  assert property (tlp_valid |-> tlp_p_clear == ($signed(ghost_sent - ref_p_before[ref_head]) >= 0))
+  else $error("MRd offered with p_clear %0d against the P TLPs started", $sampled(tlp_p_clear));
 
   a_np_beat :
   assert property (tlp_valid |-> tlp_sop && tlp_eop && (tlp_dcredits == '0)
@@ -337,8 +380,8 @@ bind ptm_axb_ob_read ptm_axb_ob_read_checker u_ob_read_checker (
     .mrd_valid        (rdreq.mrd_valid),
     .mrd              (rdreq.mrd),
     .mrd_hdr          (mrd_hdr),
-    .push_p_count     (np_push_entry.p_count),
     .p_queued         (order.p_queued),
+    .p_sent           (order.p_sent),
     .np_full          (np_full),
     .np_empty         (np_empty),
     .np_take          (np_take),
@@ -349,6 +392,7 @@ bind ptm_axb_ob_read ptm_axb_ob_read_checker u_ob_read_checker (
     .tlp_eop          (tlp.eop),
     .tlp_hdr          (tlp.hdr),
     .tlp_dcredits     (tlp.dcredits),
-    .tlp_p_count      (tlp.p_count),
+    .head_p_count     (np_p_count),
+    .tlp_p_clear      (tlp.p_clear),
     .tlp_ro           (tlp.ro)
 );

@@ -11,11 +11,13 @@ module ptm_axb_tx_arb_checker
     input logic [  CLASSES-1:0] src_ready,
     input logic [  CLASSES-1:0] src_sop,
     input logic [  CLASSES-1:0] src_eop,
-    input logic [    HDR_W-1:0] src_hdr     [CLASSES],
-    input logic [   DATA_W-1:0] src_data    [CLASSES],
+    input logic [    HDR_W-1:0] src_hdr      [CLASSES],
+    input logic [   DATA_W-1:0] src_data     [CLASSES],
     input logic [  CLASSES-1:0] src_ro,
-    input logic [    SEQ_W-1:0] src_p_count [CLASSES],
-    input logic [DCREDIT_W-1:0] src_dcredits[CLASSES],
+    input logic [  CLASSES-1:0] src_p_clear,
+    input logic [DCREDIT_W-1:0] src_dcredits [CLASSES],
+    input logic [          1:0] src_withdrawn[CLASSES],
+    input logic [    SEQ_W-1:0] p_sent,
 
     input logic                 tl_tx_valid,
     input logic                 tl_tx_ready,
@@ -49,22 +51,17 @@ module ptm_axb_tx_arb_checker
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam int PIPE_BEATS = 2;
   localparam int WAIT_BOUND = CLASSES - 1;
+  localparam int GHOST_W = 32;
 
   typedef struct packed {
     logic               sop;
     logic               eop;
     logic [CLASS_W-1:0] tlp_class;
     logic               ro;
-    logic [SEQ_W-1:0]   p_count;
+    logic [GHOST_W-1:0] p_before;
     logic [HDR_W-1:0]   hdr;
     logic [DATA_W-1:0]  data;
   } entry_t;
-
-  function automatic logic reached(input logic [SEQ_W-1:0] done, input logic [SEQ_W-1:0] threshold);
-    logic [SEQ_W-1:0] ahead;
-    ahead = done - threshold;
-    return (int'(ahead) < 2 ** (SEQ_W - 1));
-  endfunction
 
   function automatic logic room(input int width, input logic [FC_DATA_W-1:0] limit,
                                 input logic [FC_DATA_W-1:0] consumed,
@@ -79,6 +76,9 @@ module ptm_axb_tx_arb_checker
     if (!hdr_has_data(hdr)) return '0;
     return FC_DATA_W'(data_credits(hdr_length(hdr)));
   endfunction
+
+  // P sops taken, as a count that never wraps in a test
+  logic   [GHOST_W-1:0] p_started;
 
   // beats and starts taken from the sources
   logic   [CLASSES-1:0] take;
@@ -98,7 +98,7 @@ module ptm_axb_tx_arb_checker
         taken.eop = src_eop[c];
         taken.tlp_class = CLASS_W'(c);
         taken.ro = src_ro[c];
-        taken.p_count = src_p_count[c];
+        taken.p_before = p_started;
         taken.hdr = src_hdr[c];
         taken.data = src_data[c];
       end
@@ -153,13 +153,13 @@ module ptm_axb_tx_arb_checker
     end
   end
 
-  // eligibility, from P starts counted here
-  logic [  SEQ_W-1:0] p_started;
+  // eligibility as the sources state it
+  // Whether p_clear itself is right is checked at the sources, which see each entry queued.
   logic [CLASSES-1:0] eligible;
 
   assign eligible[CLASS_P]   = 1'b1;
-  assign eligible[CLASS_NP]  = reached(p_started, src_p_count[CLASS_NP]);
-  assign eligible[CLASS_CPL] = src_ro[CLASS_CPL] || reached(p_started, src_p_count[CLASS_CPL]);
+  assign eligible[CLASS_NP]  = src_p_clear[CLASS_NP];
+  assign eligible[CLASS_CPL] = src_ro[CLASS_CPL] || src_p_clear[CLASS_CPL];
 
   always_ff @(posedge clk) begin
     if (!rst_n) p_started <= '0;
@@ -185,14 +185,15 @@ module ptm_axb_tx_arb_checker
   entry_t queue[QUEUE_DEPTH];
   logic [QUEUE_W-1:0] queue_count;
   logic drop_rest;
-  logic [SEQ_W-1:0] p_left;
+  logic [GHOST_W-1:0] p_left;
   logic [1:0] discards_due;
 
   entry_t queue_next[QUEUE_DEPTH];
   logic [QUEUE_W-1:0] count_next;
   logic drop_next;
-  logic [SEQ_W-1:0] p_left_next;
+  logic [GHOST_W-1:0] p_left_next;
   logic [2:0] cut_sops;
+  logic [1:0] cut_class[CLASSES];
   logic sent;
   logic cut_open;
 
@@ -204,6 +205,7 @@ module ptm_axb_tx_arb_checker
     drop_next = drop_rest;
     p_left_next = p_left;
     cut_sops = '0;
+    cut_class = '{default: '0};
     cut_open = 1'b0;
 
     if (sent && (queue_count != '0)) begin
@@ -225,6 +227,7 @@ module ptm_axb_tx_arb_checker
       for (int i = 0; i < QUEUE_DEPTH; i++) begin
         if ((i < int'(count_next)) && queue_next[i].sop) begin
           cut_sops = cut_sops + 1'b1;
+          cut_class[queue_next[i].tlp_class] = cut_class[queue_next[i].tlp_class] + 1'b1;
           if (queue_next[i].tlp_class == CLASS_W'(CLASS_P)) p_left_next = p_left_next + 1'b1;
         end
       end
@@ -294,6 +297,7 @@ module ptm_axb_tx_arb_checker
   logic progress_ok;
   logic events_ok;
   logic credits_stated_ok;
+  logic withdrawn_ok;
 
   assign tx_held_ok = !stall_before || (tl_tx_valid
       && ({tl_tx_sop, tl_tx_eop, tl_tx_hdr, tl_tx_data} == out_before))
@@ -305,9 +309,7 @@ module ptm_axb_tx_arb_checker
 
   assign order_ok = !(sent && tl_tx_sop) || (queue[0].tlp_class == CLASS_W'(CLASS_P))
       || ((queue[0].tlp_class == CLASS_W'(CLASS_CPL)) && queue[0].ro)
-      || reached(
-      p_left, queue[0].p_count
-  );
+      || (p_left >= queue[0].p_before);
 
   assign credit_rule_ok = ((start & ~credit_ok) == '0) && ((start & ~eligible) == '0);
 
@@ -322,6 +324,11 @@ module ptm_axb_tx_arb_checker
       && (count[CNT_TX_MWR] == (sent && tl_tx_sop && (queue[0].tlp_class == CLASS_W'(CLASS_P))))
       && (count[CNT_TX_CPL] == (sent && tl_tx_sop && (queue[0].tlp_class == CLASS_W'(CLASS_CPL))))
       && (!count[CNT_TX_DISCARD] || (discards_due != '0));
+
+  assign withdrawn_ok = (p_sent == SEQ_W'(p_started))
+      && (src_withdrawn[CLASS_P] == cut_class[CLASS_P])
+      && (src_withdrawn[CLASS_NP] == cut_class[CLASS_NP])
+      && (src_withdrawn[CLASS_CPL] == cut_class[CLASS_CPL]);
 
   assign credits_stated_ok = ((start[CLASS_P] == 1'b0)
       || (FC_DATA_W'(src_dcredits[CLASS_P]) == payload_credits(
@@ -378,10 +385,15 @@ module ptm_axb_tx_arb_checker
   else
     $error("tl_tx beat differs from the beat taken (%0d beats in flight)", $sampled(queue_count));
 
-  // ordering: NP, and Cpl without RO, never before an earlier P
+  // ordering: NP, and Cpl without RO, never before a P that started earlier
   a_order :
   assert property (order_ok)
   else $error("class %0d sop left before an earlier P", $sampled(queue[0].tlp_class));
+
+  // the counts and cuts the sources rely on
+  a_p_sent_withdrawn :
+  assert property (withdrawn_ok)
+  else $error("p_sent is not the P sops taken, or withdrawn does not match the sops cut");
 
   a_start_rules :
   assert property (credit_rule_ok)
@@ -422,7 +434,7 @@ module ptm_axb_tx_arb_checker
   assert property (@(posedge clk) !rst_n || queue_ok);
 
   f_order :
-  assert property (@(posedge clk) !rst_n || order_ok);
+  assert property (@(posedge clk) !rst_n || (order_ok && withdrawn_ok));
 
   f_start_rules :
   assert property (@(posedge clk) !rst_n || (credit_rule_ok && start_rule_ok));
@@ -444,8 +456,10 @@ bind ptm_axb_tx_arb ptm_axb_tx_arb_checker #(
     .src_hdr      (src_hdr),
     .src_data     (src_data),
     .src_ro       ({cpl.ro, np.ro, p.ro}),
-    .src_p_count  ('{p.p_count, np.p_count, cpl.p_count}),
+    .src_p_clear  ({cpl.p_clear, np.p_clear, p.p_clear}),
     .src_dcredits ('{p.dcredits, np.dcredits, cpl.dcredits}),
+    .src_withdrawn('{p.withdrawn, np.withdrawn, cpl.withdrawn}),
+    .p_sent       (order.p_sent),
     .tl_tx_valid  (tl_tx_valid),
     .tl_tx_ready  (tl_tx_ready),
     .tl_tx_sop    (tl_tx_sop),

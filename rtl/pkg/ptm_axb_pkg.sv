@@ -245,6 +245,15 @@ package ptm_axb_pkg;
     return DCREDIT_W'((dws + 11'd3) >> 2);
   endfunction
 
+  // An ordering count has reached seq when it is less than half the sequence space past it. This
+  // holds only while the count is at most that far ahead, so an entry that can wait longer must
+  // compare every cycle and keep the result.
+  function automatic logic seq_reached(input logic [SEQ_W-1:0] count, input logic [SEQ_W-1:0] seq);
+    logic [SEQ_W-1:0] ahead;
+    ahead = count - seq;
+    return !ahead[SEQ_W-1];
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // AXI
 
