@@ -735,6 +735,14 @@ in one cycle (quarantine ends, link down) and the head is still the tag that
 has been free longest. A tag's timer is one bit: the first tick after its
 MRd left sets it, and the second expires the request.
 
+Every queue whose entries wait on an ordering count (the outbound NP
+queue, the inbound NP queue and the Cpl queue) is a ``ptm_axb_wait_fifo``.
+Each entry keeps its count and a sticky bit that is set once the count has
+been reached, and every entry compares every cycle. A count compared only at
+the head would read as not reached again once more than 128 counts went by
+while the entry waited for credits or buffer space, and the entry would never
+leave.
+
 The ordering gate is per slot. A slot keeps the posted count that its held
 lines wait for, and releases them all once ``posted_done`` reaches it. A
 later completion of the same slot moves the count on, and an RO completion
@@ -763,8 +771,8 @@ Transmit
 ~~~~~~~~
 
 The arbiter checks, for each class head, eligibility (an NP head, and a Cpl
-head without RO, only once the P count it carries has started) and the
-credits of each type it needs, and grants round robin from the class after
+head without RO, only once every P TLP queued before it has started) and
+the credits of each type it needs, and grants round robin from the class after
 the last one granted. The consumed counters add when the ``sop`` is taken
 from the source, one cycle before it can transfer, which is safe because a
 limit only grows within a session. The output register has a one-beat skid,

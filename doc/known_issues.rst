@@ -2,8 +2,9 @@ Known issues
 ============
 
 This list holds every failing test, missed target, unbuilt feature and known
-weakness of the adapter and of the two-stack arbiter as they stand. The
-arbiter's own points are in the last section. A test named in ``dv/known_failing.list``
+weakness of the adapter, the two-stack arbiter and the PCIe-to-AXI bridge
+as they stand. The arbiter's and the bridge's own points are in the last two
+sections. A test named in ``dv/known_failing.list``
 is reported by ``make test`` but does not fail it.
 
 Failing tests
@@ -285,3 +286,65 @@ Verification
   the script, is the record of the draw, and the arbiter's draw (m33 to
   m63) has not been rerun.
 
+
+PCIe-to-AXI bridge
+------------------
+
+The bridge is built and tested but not released. Every unit of its plan is
+wired into ``ptm_axi_bridge`` and runs in the standalone and looped benches
+against the reference model and the benches' own ordering checks.
+
+Not done yet
+~~~~~~~~~~~~
+
+* Line and branch coverage of ``rtl/axb`` and the bridge's test plan rows
+  and cover points. ``make coverage`` covers the adapter and the arbiter
+  only. A Verilator build of the standalone bench finishes only at ``-O0``
+  and takes about five minutes, because its top becomes one 42 MB C++ file.
+* Proofs. The checkers hold the ordering invariants as concurrent SVA and
+  run in every simulation, but ``make formal`` has no bridge proof yet. The
+  transmit arbiter's checker passed a 14-step bounded proof in a harness
+  that is not in the repository.
+* Sign-off. ``make synth BLOCK=axb`` ran (below). ``make pnr``, ``make
+  equiv`` and ``make gls`` have no settings or benches for the bridge yet and
+  fail for ``BLOCK=axb``.
+
+Design
+~~~~~~
+
+* Size. ``make synth BLOCK=axb`` gives 130,245 cells, 31,454 of them
+  registers, against the plan's estimate of about 50,000 cells besides the
+  ten macros. Synthesized alone, the outbound write unit is about 31,400
+  cells (its 32-entry header queue, a four-line prefetch queue and a
+  four-burst decode queue hold most of its 7,700 registers) and completion
+  receive about 26,000 (a slot per request, the age-matrix free list and the
+  realigner). No unit has been made smaller yet.
+* Timing margin. Synthesis meets 2.78 ns with 24 ps to spare by its layout
+  estimate. The latest path runs from the outbound read unit's AR check
+  stage to a register of completion receive. The transmit arbiter alone
+  meets the clock with 94 ps, from the credit compare through the grant.
+* Discard counts at a link down settle late. ``CNT_TX_DISCARD`` counts the
+  discarded TLPs as they leave the queues, one line a cycle, so it can take
+  up to 130 cycles after the link-down edge, and several timeouts at one
+  tick are counted one per cycle. The specification states both.
+* An RO completion waits behind held completions of its own request. RO
+  lets a completion pass posted writes, and this only delays it.
+* Inbound writes allow at most 64 writes without their B, which keeps the
+  posted count inside half of its 8-bit range.
+
+Verification
+~~~~~~~~~~~~
+
+* The ordering counts wrapped: tests found NP and Cpl entries (and inbound
+  reads) that waited while more than 128 P TLPs (or posted writes) went by
+  and then never left. Each queue entry now keeps its own sticky bit, and
+  ``axb_tx_credits``, ``axb_gate_wrap_inbound`` and ``axb_gate_wrap_outbound``
+  cover it.
+* The control unit's RTL and the top's body were open once to the
+  standalone bench's writer early on. No expected value of the bench comes
+  from them, and the directed tests added later were written from the
+  specification alone.
+* The looped bench checks ordering with its memory models and its own
+  exactly-once bookkeeping. It can attach the reference model to each
+  bridge (``+REF``) but does not by default.
+* Random traffic measures no counter saturation, and no test reaches it.
