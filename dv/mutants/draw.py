@@ -49,6 +49,22 @@ ARB_TEST = {
     "arb_ctrl": "arb arb_registers",
 }
 
+AXB_UNITS = {
+    "ptm_axb_wait_fifo": "axb_tx_arb",
+    "ptm_axb_ob_write": "axb_ob_write",
+    "ptm_axb_ob_write_src": "axb_ob_write",
+    "ptm_axb_ob_read": "axb_ob_read",
+    "ptm_axb_cpl_rx": "axb_cpl_rx",
+    "ptm_axb_cpl_tags": "axb_cpl_rx",
+    "ptm_axb_cpl_slots": "axb_cpl_rx",
+    "ptm_axb_cpl_rd": "axb_cpl_rx",
+    "ptm_axb_rx_parse": "axb_rx_parse",
+    "ptm_axb_ib_write": "axb_ib_write",
+    "ptm_axb_ib_read": "axb_ib_read",
+    "ptm_axb_tx_arb": "axb_tx_arb",
+    "ptm_axb_ctrl": "axb_ctrl",
+}
+
 # The arbiter's draw gives every unit an equal share, because its units differ more in size
 # than the adapter's. Its own signal names add to the shared patterns, which would take
 # cfg.active or flits_left for data and stage_in or shifted for control. Width checks, $error
@@ -77,6 +93,19 @@ BLOCKS = {
         "control": re.compile(r"(active|flush|left|turn|limit|sent|got)", re.IGNORECASE),
         "data": re.compile(r"^(head|stage_in|assembled|partial|shifted|ser_shifted|\w*_entry)$"),
         "skip_lines": re.compile(r"\$error|\bunused_|begin\s*:\s*g_width_check"),
+    },
+    "bridge": {
+        "sources": ["rtl/axb"],
+        "skip_files": {"ptm_axi_bridge.sv"},
+        "units": AXB_UNITS,
+        "tests": {},
+        "default_test": "axb axb_random",
+        "seed": 22,
+        "spread": True,
+        "control": re.compile(r"(take|push|pop|grant|eligible|credit|gate|drop|session|tick|quarantine|"
+                              r"outstanding|full|empty|done|issue|free)", re.IGNORECASE),
+        "data": re.compile(r"^(line|lane|beat|addr|\w*_addr|\w*_data|\w*_be|length|\w*_length)$"),
+        "skip_lines": re.compile(r"\$error|\bunused_"),
     },
 }
 

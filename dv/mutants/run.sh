@@ -41,7 +41,7 @@ test_line() {
     top)
       grep -v -e '^\s*#' dv/tests.list | awk -v t="$name" '$1 == t {print; exit}'
       ;;
-    arb | sys)
+    arb | sys | axb | axbloop)
       grep -v -e '^\s*#' "dv/$bench/tests.list" | awk -v t="$name" '$1 == t {print; exit}'
       ;;
     *)
@@ -77,6 +77,12 @@ simulate() {
       top=ptm_sys_tb
       checkers=(-f rtl/ptm_checkers.f -f rtl/ptm_stack_arb.f -f rtl/ptm_arb_checkers.f)
       ;;
+    axb | axbloop)
+      files=(-f "dv/$bench/tb.f")
+      top=ptm_${bench}_tb
+      design=rtl/ptm_axi_bridge.f
+      checkers=(-f rtl/ptm_axb_checkers.f)
+      ;;
     *)
       files=(-f "dv/unit/$bench/tb.f")
       top=ptm_${bench}_tb
@@ -87,6 +93,7 @@ simulate() {
       +DLLP_W=*) params+=(--param "DLLP_W=${word#+DLLP_W=}") ;;
       +RANDOM_INIT) params+=(--random-init ptm_adapter) ;;
       +RANDOM_INIT_ARB) params+=(--random-init ptm_stack_arb) ;;
+      +RANDOM_INIT_AXB) params+=(--random-init ptm_axi_bridge) ;;
     esac
     plusargs+=("$word")
   done
@@ -153,6 +160,7 @@ run_mutant() {
   # the arbiter's units elaborate under their own top
   case "$unit" in
     arb_*) elab=(--top ptm_stack_arb -f rtl/ptm_stack_arb.f -f rtl/ptm_arb_checkers.f) ;;
+    axb_*) elab=(--top ptm_axi_bridge -f rtl/ptm_axi_bridge.f -f rtl/ptm_axb_checkers.f) ;;
     *) elab=(--top ptm_adapter -f rtl/ptm_adapter.f -f rtl/ptm_checkers.f) ;;
   esac
 
