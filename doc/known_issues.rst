@@ -331,6 +331,9 @@ Design
   lets a completion pass posted writes, and this only delays it.
 * Inbound writes allow at most 64 writes without their B, which keeps the
   posted count inside half of its 8-bit range.
+* ``ptm_axb_ib_read.sv`` holds about 770 lines of logic, past the house's
+  guide of about 600 for one file. Its completion source is the natural part
+  to move into a file of its own, as the outbound write unit's source was.
 
 Verification
 ~~~~~~~~~~~~

@@ -46,6 +46,28 @@ list (`rtl/ptm_stack_arb.f`), part of the specification, register header
                   ptm_arb_vlink per stack (ACTIVE/RESET handshake)
 ```
 
+The second companion block, the PCIe-to-AXI bridge `ptm_axi_bridge`, sits
+above a protocol stack's transaction layer, on its TLP interface, and
+connects it to an AXI4 fabric in both directions. Outbound, AXI reads and
+writes from the die's masters become MRd and MWr TLPs and the completions
+return on R. Inbound, memory requests from the link are issued on an AXI4
+master port and read data goes back as completions. Its main job is PCIe
+transaction ordering across AXI's independent read and write channels. It
+needs neither the adapter nor the arbiter and has its own file list
+(`rtl/ptm_axi_bridge.f`), part of the specification, register header
+(`sw/ptm_axb_regs.h`) and tests.
+
+```
+ s_axi AW/W ──► ptm_axb_ob_write (windows, cuts, posted buffer) ──► P ──┐
+ s_axi AR   ──► ptm_axb_ob_read  (windows, MRd split, tags, space) ► NP ──┼─► ptm_axb_tx_arb ──► tl_tx
+ s_axi R/B  ◄── ptm_axb_cpl_rx   (tag table, completion buffer, gate) ◄─┐│   (ordering, credits)
+                                   ptm_axb_ib_read ──────────────► Cpl ─┼┘
+ tl_rx ──► ptm_axb_rx_parse ──► ptm_axb_ib_write (posted buffer, window wait) ──► m_axi AW/W/B
+           (checks, credits)──► ptm_axb_ib_read  (NP queue, read gate, CplD) ──► m_axi AR/R
+                            └─► ptm_axb_cpl_rx
+           ptm_axb_ctrl: APB registers, windows, MPS/MRRS/RCB, timeout, counters, error log, irq
+```
+
 ## Release
 
 This is release 1.0. Every feature of the requirements is built, wired into
@@ -69,6 +91,11 @@ RTL (`make equiv BLOCK=arb`), and its synthesized netlist passes the
 gate-level runs (`make gls BLOCK=arb`). Its open points, among them its
 size against the plan and a full layout core, are in the arbiter's section
 of `doc/known_issues.rst`.
+
+The bridge is not released yet: its units are built, wired into
+`ptm_axi_bridge` and tested in its standalone and looped benches, and its
+coverage, proofs and layout sign-off are still to come (see the bridge's
+section of `doc/known_issues.rst`).
 
 ## Features
 
@@ -118,8 +145,42 @@ The arbiter adds:
 - A defined action, a counter and a sticky error bit for every bad input,
   and map writes refused with `pslverr` while a named stack is Active.
 
+The bridge adds:
+
+- Flat AXI4 slave (`s_axi_*`) and master (`m_axi_*`) ports with 256-bit data
+  and 48-bit addresses, the transaction layer's TLP ports (`tl_tx_*`,
+  `tl_rx_*`) with transmit credit limits and receive credit returns, APB and
+  `irq`, on one clock and one synchronous reset.
+- Four outbound and four inbound address windows of 4 KB to 2^47 bytes that
+  translate by replacing the upper address bits, with RO and No Snoop per
+  outbound window.
+- Outbound writes cut into MWr TLPs at 4 KB, at MPS and wherever the
+  strobes break PCIe's byte-enable rules, so that every strobed byte is
+  written exactly once, with narrow and unaligned INCR bursts. B returns in
+  AW order once the burst's TLPs are queued.
+- Outbound reads split at 4 KB and MRRS, 32 tags handed out in FIFO order,
+  completion space reserved before each MRd, completion checks, R in AR
+  order, a completion timeout with quarantine of the timed-out tag.
+- Inbound writes issued as Device non-bufferable bursts with one AWID, in
+  order, with a wait for every B before a write to another window; inbound
+  reads held until every earlier posted write has its B, and completions
+  cut at RCB and MPS.
+- PCIe ordering on `tl_tx` (P never waits; NP and Cpl without RO after
+  every earlier P; Cpl may pass NP) and on AXI R (a completion's data after
+  every earlier inbound write's B unless RO), with credit gating and a round
+  robin among the classes that may go.
+- Link down and up with discards, SLVERR for outstanding reads, and
+  `tl_rx_buffers_empty` guarding the fixed initial credits of the next
+  session. Every bad input has a defined action, a counter and an error
+  class, and TLP errors go to a first-error log.
+- Ten 64 x 256 macros behind the RAM wrapper, two banks each buffer split
+  by line parity with a one-line write skid.
+- The ordering model-checked in Murphi before its RTL
+  (`model/ptm_axb_order.m`).
+
 The specification is in `doc/interface.rst` (the arbiter in its section
-"Two-stack arbiter"), the microarchitecture in
+"Two-stack arbiter", the bridge in "PCIe-to-AXI bridge"), the
+microarchitecture in
 `doc/architecture.rst`, the design review in `doc/design_review.rst`, the
 test plan with its cover points in `doc/test_plan.rst` and the open points in
 `doc/known_issues.rst`.
@@ -178,16 +239,34 @@ the cycle it is on the other.
 | Arbiter's routed netlist against its RTL | proved equal | proved equal (the checker's exit 0) | `make equiv BLOCK=arb` |
 | Arbiter's synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one standalone test passes | every control output known in the 200 cycles checked, through both stacks reaching Active over a looped-back adapter; `arb_smoke` passes | `make gls BLOCK=arb` |
 
+### PCIe-to-AXI bridge
+
+Each figure is from the named test at seed 1 unless the command gives
+another seed. A latency is counted from the edge at which the first beat
+transfers to the first edge that samples the resulting beat valid.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Outbound writes, 256-byte aligned bursts, MPS 256, infinite credits | at least 0.95 payload beats per cycle on `tl_tx` | 1.0000 | `make test TEST=axb_perf_ob_write` |
+| Outbound reads, 256-byte bursts, MRRS 256, completer latency 100, completions of 64 bytes | at least 0.95 R beats per cycle | 1.0000 | `make test TEST=axb_perf_ob_read` |
+| Inbound writes, 256-byte MWr at full rate, B latency 50 | at least 0.95 W beats per cycle | 1.0000 | `make test TEST=axb_perf_ib_write` |
+| Inbound reads, 256-byte MRd, AXI read latency 50 | at least 0.9 CplD payload beats per cycle | 1.0000 | `make test TEST=axb_perf_ib_read` |
+| All four at once | at least 0.9 summed on `tl_tx`, MWr and CplD each at least 0.4, `tl_rx` drained at full rate | 0.9667 summed (MWr 0.5335, CplD 0.4332), `tl_rx` 1.0000 beats per cycle taken | `make test TEST=axb_perf_mixed` |
+| Latency: AR to MRd `sop`, last W beat to MWr `sop`, `tl_rx` `eop` to AWVALID and to ARVALID, final completion beat to RVALID, R beat completing a CplD to its `sop` | at most 4 cycles each | 4, 4, 3, 3, 4 and 3 | `make test TEST=axb_latency` |
+| Looped storm of two bridges, RTT 100 | every transaction once, in order where PCIe requires it, every read seeing every write ordered before it, at least 20,000 transactions | 20,012 AXI transactions, 8,433,686 ordering checks over 852,647 DWs read, none failed; 0.40 payload beats per cycle on each link direction (seed 3) | `make test TEST=axb_loop_storm SEED=3 RTT=100` |
+| Ordering model | no error, under five minutes | no error, 2,876,842 states, 127 s | `make model` |
+| Whole bridge synthesized for the ASAP7 slow corner | 2.78 ns; about 50,000 cells besides ten macros | 130,245 cells (31,454 registers), met with 24 ps to spare by synthesis's layout estimate; the cell count is missed (see the known issues) | `make synth BLOCK=axb` |
+
 ## Running
 
 ```
 make lint      # Verilator -Wall and slang, DLLP_W 16 and 32
-make test      # the adapter's top-level and unit lists, the arbiter's standalone and system lists
+make test      # the adapter's top-level and unit lists, the arbiter's and the bridge's standalone and looped lists
 make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
 make coverage  # line and branch coverage in Verilator
 make formal    # replay-ordering proof and the arbiter's flit and DLLP proofs
-make model     # the three Murphi protocol models (outside CI)
-make synth     # synthesis of the adapter and the arbiter at the slow corner (outside CI)
+make model     # the four Murphi protocol models (outside CI)
+make synth     # synthesis of the adapter, the arbiter and the bridge at the slow corner (outside CI)
 make pnr       # layout of the whole adapter, then of the whole arbiter, at both corners (outside CI)
 make equiv     # the routed netlists of the last make pnr against the RTL (outside CI)
 make gls       # gate-level runs of the synthesized netlists (outside CI)
@@ -195,6 +274,8 @@ make mutants   # planted one-line faults against their tests
 make test TEST=replay_storm SEED=3 BER=1e-3 RTT=100
 make test TEST=stack_storm SEED=3 BER=1e-3 RTT=100
 make pnr BLOCK=arb
+make test TEST=axb_loop_storm SEED=3 RTT=100
+make synth BLOCK=axb
 ```
 
 `make test` prints one line per test and closes with the pass and fail count.
@@ -203,8 +284,10 @@ read back over APB. CI runs `.ci/run`, which installs the Debian packages the
 build uses and calls `make lint test elab coverage formal mutants`.
 
 `make synth`, `make pnr`, `make equiv` and `make gls` run outside CI. Each
-takes the adapter and then the arbiter, and `BLOCK=adapter` or `BLOCK=arb`
-takes one of them. `make pnr` synthesizes each block and lays it out whole,
+takes the adapter, the arbiter and the bridge in turn, and `BLOCK=adapter`,
+`BLOCK=arb` or `BLOCK=axb` takes one of them. The bridge's layout, its
+equivalence check and its gate-level runs are not set up yet, so those three
+targets fail for `BLOCK=axb` (and without `BLOCK=`) until they are. `make pnr` synthesizes each block and lays it out whole,
 not unit by unit, in the stock OpenROAD-flow-scripts flow for asap7, the
 adapter from `syn/config.mk` and `syn/constraints.sdc` and the arbiter from
 the files of the same names in `syn/arb/`. The two layouts run one after the
@@ -231,11 +314,11 @@ the step each one runs.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | packages, interfaces, the adapter's units (`core/`), the arbiter's units (`arb/`), library blocks, bound checkers, file lists |
-| `dv/` | C reference models, the adapter's looped testbench and unit testbenches, the arbiter's standalone (`arb/`) and looped-system (`sys/`) testbenches, gate-level benches, test lists, coverage, mutant and gate-level scripts |
+| `rtl/` | packages, interfaces, the adapter's units (`core/`), the arbiter's units (`arb/`), the bridge's units (`axb/`), library blocks, bound checkers, file lists |
+| `dv/` | C reference models, the adapter's looped testbench and unit testbenches, the arbiter's standalone (`arb/`) and looped-system (`sys/`) testbenches, the bridge's standalone (`axb/`) and looped (`axbloop/`) testbenches, gate-level benches, test lists, coverage, mutant and gate-level scripts |
 | `formal/` | replay-ordering proof of the retry unit, flit-path and DLLP-queue proofs of the arbiter |
-| `model/` | Murphi models of the link protocol, the transmit pipeline and the arbiter's per-stack handshake |
+| `model/` | Murphi models of the link protocol, the transmit pipeline, the arbiter's per-stack handshake and the bridge's ordering |
 | `doc/` | specification, architecture, design review, test plan, known issues |
-| `sw/` | C register headers of the adapter and the arbiter |
+| `sw/` | C register headers of the adapter, the arbiter and the bridge |
 | `syn/` | timing constraints, layout settings and hooks, layout report reader |
 | `tools/` | tool adapters and their notes |
