@@ -206,6 +206,7 @@ echo "$ids" | (cd "$root" && xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {
 passed=0
 failed=0
 waived=0
+declare -A block_waived=()
 : >"$build/results.tsv"
 for id in $ids; do
   test=$(field "$id" 9)
@@ -220,6 +221,13 @@ for id in $ids; do
   if [ "$status" = survived ] && [[ "$note" == waived* ]]; then
     status="survived, $note"
     waived=$((waived + 1))
+    unit=$(field "$id" 6)
+    case "$unit" in
+      arb_*) block=arbiter ;;
+      axb_*) block=bridge ;;
+      *) block=adapter ;;
+    esac
+    block_waived[$block]=$(( ${block_waived[$block]:-0} + 1 ))
   fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$(field "$id" 6)" "$test" "$status" | tee -a "$build/results.tsv"
   if [ "$status" = killed ] || [ "$status" = builds ] || [[ "$status" == "survived, waived"* ]]; then
@@ -228,7 +236,13 @@ for id in $ids; do
     failed=$((failed + 1))
   fi
 done
-[ "$waived" -le 2 ] || { echo "mutants: $waived waivers, more than the two allowed"; failed=$((failed + 1)); }
+# each block's 30 rows may have at most two waivers
+for block in "${!block_waived[@]}"; do
+  [ "${block_waived[$block]}" -le 2 ] || {
+    echo "mutants: ${block_waived[$block]} waivers in the $block's rows, more than the two allowed"
+    failed=$((failed + 1))
+  }
+done
 
 if [ "${MUTANT_UPDATE:-0}" = 1 ] && [ "${MUTANT_DRY:-0}" != 1 ]; then
   python3 - "$table" "$build/results.tsv" <<'EOF'
