@@ -457,6 +457,7 @@ module ptm_axb_tb
   `include "ptm_axb_tb_order.svh"
   `include "ptm_axb_tb_wrap.svh"
   `include "ptm_axb_tb_perf.svh"
+  `include "ptm_axb_tb_edges.svh"
   `include "ptm_axb_tb_cases.svh"
 
   // watchdog: a hard limit, and a limit on cycles without a transfer on any port while the
