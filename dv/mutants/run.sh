@@ -206,6 +206,7 @@ echo "$ids" | (cd "$root" && xargs -P "$jobs" -I{} bash -c 'run_mutant "$1"' _ {
 passed=0
 failed=0
 waived=0
+equivalent=0
 declare -A block_waived=()
 : >"$build/results.tsv"
 for id in $ids; do
@@ -216,8 +217,12 @@ for id in $ids; do
   if [ "${MUTANT_DRY:-0}" != 1 ] && [ "$base" != passed ]; then
     status="test fails unchanged"
   fi
-  # a survivor waived in the table, with its reason, does not fail the run
+  # a survivor waived in the table, with its reason, or proved equivalent does not fail the run
   note=$(field "$id" 10)
+  if [ "$status" = survived ] && [[ "$note" == equivalent* ]]; then
+    status="survived, $note"
+    equivalent=$((equivalent + 1))
+  fi
   if [ "$status" = survived ] && [[ "$note" == waived* ]]; then
     status="survived, $note"
     waived=$((waived + 1))
@@ -230,7 +235,8 @@ for id in $ids; do
     block_waived[$block]=$(( ${block_waived[$block]:-0} + 1 ))
   fi
   printf '%s\t%s\t%s\t%s\n' "$id" "$(field "$id" 6)" "$test" "$status" | tee -a "$build/results.tsv"
-  if [ "$status" = killed ] || [ "$status" = builds ] || [[ "$status" == "survived, waived"* ]]; then
+  if [ "$status" = killed ] || [ "$status" = builds ] || [[ "$status" == "survived, waived"* ]] ||
+    [[ "$status" == "survived, equivalent"* ]]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
@@ -252,7 +258,7 @@ status = dict(line.rstrip("\n").split("\t")[0::3] for line in open(results) if l
 out = []
 for line in open(table).read().split("\n"):
     cells = line.split("\t")
-    if len(cells) == 10 and cells[0] in status and not cells[9].startswith("waived"):
+    if len(cells) == 10 and cells[0] in status and not cells[9].startswith(("waived", "equivalent")):
         cells[9] = status[cells[0]]
     out.append("\t".join(cells))
 open(table, "w").write("\n".join(out))
@@ -262,7 +268,7 @@ fi
 if [ "${MUTANT_DRY:-0}" = 1 ]; then
   echo "mutants: $passed of $((passed + failed)) apply and elaborate"
 else
-  echo "mutants: $((passed - waived)) killed and $waived waived of $((passed + failed)); rows with \"no build\" or \"line gone\" leave the table"
+  echo "mutants: $((passed - waived - equivalent)) killed, $equivalent proved equivalent and $waived waived of $((passed + failed)); rows with \"no build\" or \"line gone\" leave the table"
 fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
