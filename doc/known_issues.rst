@@ -351,3 +351,9 @@ Verification
   exactly-once bookkeeping. It can attach the reference model to each
   bridge (``+REF``) but does not by default.
 * Random traffic measures no counter saturation, and no test reaches it.
+* Of the bridge's 30 mutant rows, m71 and m88 survive their tests and are
+  proved equivalent to the RTL by ``dv/mutants/equiv.sh``, which runs
+  synthesis and the equivalence checker and so stays outside CI. m83 is
+  waived: it only delays new MRds by one cycle after the drain that follows
+  a link drop, a timing that the specification leaves free. m94 was placed
+  by hand to show that the window-change wait is tested.
