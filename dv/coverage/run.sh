@@ -36,7 +36,8 @@ done
 # one line of a list as: bench name plusargs
 list_tests() {
   grep -v -e '^\s*#' -e '^\s*$' dv/tests.list | sed 's/^/top /'
-  grep -v -e '^\s*#' -e '^\s*$' dv/unit/tests.list
+  # the bridge's unit bench waits for the bridge's own coverage build
+  grep -v -e '^\s*#' -e '^\s*$' -e '^axb_' dv/unit/tests.list
   grep -v -e '^\s*#' -e '^\s*$' dv/arb/tests.list | sed 's/^/arb /'
   grep -v -e '^\s*#' -e '^\s*$' dv/sys/tests.list | sed 's/^/sys /'
 }
