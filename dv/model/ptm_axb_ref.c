@@ -219,6 +219,7 @@ typedef struct {
   int64_t t_lo;
   int64_t t_hi;
   int64_t seq;
+  int loose;
 } free_tag_t;
 
 /* one inbound posted TLP, in arrival order */
@@ -430,8 +431,8 @@ typedef struct {
   int64_t t_rx_empty;
   int irq_seen;
 
-  /* copies: a request that may see either value of a register written at its edge runs in
-     two copies of the model, and the observations decide between them */
+  /* A request that may see either value of a register written at its edge runs in two copies
+     of the model, and the observations decide between them. */
   int failed;
   int reported;
   int choice;
@@ -465,7 +466,6 @@ typedef struct holder {
   int copies;
   replay_t replay[COPIES_MAX];
   int replays;
-  int trace;
 } holder_t;
 
 /* messages */
@@ -835,7 +835,7 @@ static void release_quarantine_all(model_t *m, int64_t lo, int64_t hi);
 static void advance(model_t *m, int64_t t);
 
 static int do_apb_write(model_t *m, int64_t t, int addr, uint32_t data, int strb,
-                          int pslverr) {
+                        int pslverr) {
   cfg_t c;
   int changed = 0;
   int want_err = !in_map(addr);
@@ -1073,17 +1073,17 @@ static void walk_dw(model_t *m, wburst_t *w, uint64_t addr, int be, const uint8_
 static void close_if_final(model_t *m, wburst_t *w, uint64_t beat_end) {
   uint64_t end;
   int mps = size_bytes(w->cfg.mps);
-  int last;
+  int trial[OPEN_MAX + 1];
   if (!m->builder.open) return;
   end = m->builder.addr + 4ull * (uint64_t)m->builder.dws;
   if (beat_end < end) return;
-  last = m->builder.be[m->builder.dws - 1];
-  if (end % PAGE == 0 || end % (uint64_t)mps == 0) {
+  if (end % PAGE == 0 || end % (uint64_t)mps == 0 || m->builder.dws >= OPEN_MAX) {
     close_write_tlp(m, w);
     return;
   }
-  if (m->builder.dws == 1 && !(m->builder.addr & 4)) return;
-  if (m->builder.dws == 1 ? !first_be_ok(last) : last != 0xF) close_write_tlp(m, w);
+  memcpy(trial, m->builder.be, sizeof(int) * (size_t)m->builder.dws);
+  trial[m->builder.dws] = 0xF;
+  if (!be_rules_ok(m->builder.addr, m->builder.dws + 1, trial)) close_write_tlp(m, w);
 }
 
 static void write_beat(model_t *m, wburst_t *w, const uint32_t *data, uint32_t strb, int k) {
@@ -1105,7 +1105,7 @@ static void write_beat(model_t *m, wburst_t *w, const uint32_t *data, uint32_t s
     }
     walk_dw(m, w, dw, be, value, narrow);
     if (narrow) {
-      /* narrow beats share a DW: it is known to have no strobe at its last byte */
+      /* a DW shared by narrow beats has no strobe once its last byte passed without one */
       if (!m->builder.narrow_valid || m->builder.narrow_dw != dw) {
         m->builder.narrow_valid = 1;
         m->builder.narrow_dw = dw;
@@ -1118,8 +1118,7 @@ static void write_beat(model_t *m, wburst_t *w, const uint32_t *data, uint32_t s
   close_if_final(m, w, stop);
 }
 
-/* link state at edge t and the session a request accepted at t belongs to */
-/* whether a tl_rx beat at t is taken: from the edge after the one that samples the link up to
+/* whether a tl_rx beat at t is taken, from the edge after the one that samples the link up to
    the one that samples it down */
 static int link_at(const model_t *m, int64_t t) {
   if (m->link_up) return t > m->t_up;
@@ -1145,8 +1144,8 @@ static int same_window(const window_t *a, const window_t *b) {
                                           a->mask == b->mask));
 }
 
-/* whether two register values give an outbound burst different outcomes: reads split at MRRS,
-   writes at MPS */
+/* whether two register values give an outbound burst different outcomes (reads split at MRRS,
+   writes at MPS) */
 static int request_differs(const cfg_t *a, const cfg_t *b, uint64_t first, uint64_t last,
                            int read) {
   window_t wa = ob_window(a, first, last), wb = ob_window(b, first, last);
@@ -1158,7 +1157,7 @@ static int request_differs(const cfg_t *a, const cfg_t *b, uint64_t first, uint6
 }
 
 static void do_s_aw(model_t *m, int64_t t, int id, uint64_t addr, int len, int size,
-                      int burst, int lock) {
+                    int burst, int lock) {
   wburst_t w;
   const cfg_t *c, *other;
   int refuse;
@@ -1222,7 +1221,8 @@ static void do_s_aw(model_t *m, int64_t t, int id, uint64_t addr, int len, int s
   m->now = t;
 }
 
-/* W beats may come before their AW, so they wait here for it; wlast is not used */
+/* W beats may come before their AW, so they wait here for it. The burst length comes from awlen
+   and wlast is not used. */
 static void take_w_beats(model_t *m) {
   while (m->w_head < m->wbursts.n && m->wbeat_used < m->wbeat_t.n) {
     wburst_t *w = &m->wbursts.at[m->w_head];
@@ -1257,13 +1257,29 @@ static void do_s_w(model_t *m, int64_t t, const uint32_t *data, uint32_t strb, i
   m->now = t;
 }
 
+/* the TLPs of a write burst, which may be interleaved with other TLPs */
+static tlp_t *burst_tlp(model_t *m, const wburst_t *w, int64_t *cursor) {
+  int64_t burst = w - m->wbursts.at;
+  if (*cursor < w->tlp_first) *cursor = w->tlp_first;
+  for (; *cursor < m->tlps.n; (*cursor)++) {
+    tlp_t *tlp = &m->tlps.at[*cursor];
+    if (tlp->cls == CLS_P && tlp->owner == burst) {
+      (*cursor)++;
+      return tlp;
+    }
+  }
+  return NULL;
+}
+
 static void settle_write_refusal(model_t *m, wburst_t *w, int refused) {
   int i;
+  int64_t cursor = 0;
   if (!w->maybe_refused) return;
   w->maybe_refused = 0;
   settle_event(m, w->refused_event, refused);
   for (i = 0; i < w->tlp_count; i++) {
-    tlp_t *tlp = &m->tlps.at[w->tlp_first + i];
+    tlp_t *tlp = burst_tlp(m, w, &cursor);
+    if (!tlp) break;
     tlp->maybe = 0;
     if (refused) {
       if (tlp->event_discard >= 0) settle_event(m, tlp->event_discard, 0);
@@ -1306,7 +1322,7 @@ static void read_resp_all(rburst_t *r, int resp) {
 }
 
 static void do_s_ar(model_t *m, int64_t t, int id, uint64_t addr, int len, int size,
-                      int burst, int lock) {
+                    int burst, int lock) {
   rburst_t r;
   const cfg_t *c, *other;
   window_t win;
@@ -1435,6 +1451,7 @@ static void free_tag(model_t *m, int tag, int64_t lo, int64_t hi) {
   f.t_lo = lo;
   f.t_hi = hi;
   f.seq = m->free_seq++;
+  f.loose = 0;
   VEC_PUSH(m->free_tags, f);
   m->quarantine[tag] = 0;
   trace(m, "tag %d to the free list [%lld, %lld]", tag, (long long)lo, (long long)hi);
@@ -1524,12 +1541,12 @@ static void ticks_since(model_t *m, int tag, int64_t sent) {
       q->ticks++;
       if (m->recent_tick[k] > last) last = m->recent_tick[k];
     }
-  if (q->ticks >= 2) time_out(m, tag, last, TAGS);
+  if (q->ticks >= 2) time_out(m, tag, last, TAGS - 1);
 }
 
 static void purge_dead(model_t *m);
 static void check_credit_deadlines(model_t *m, int64_t t);
-static int inbound_work(model_t *m, int axi_only);
+static int inbound_work(model_t *m, int axi_only, int64_t seen);
 static int inbound_pending(model_t *m);
 static void settle_discards(model_t *m);
 
@@ -1576,14 +1593,16 @@ static int do_s_r(model_t *m, int64_t t, int id, const uint32_t *data, int resp,
     int any_sent = 0, i;
     for (i = 0; i < r->mrd_count; i++)
       if (m->mrds.at[r->mrd_first + i].t_sent >= 0) any_sent = 1;
-    if (!any_sent && resp == RESP_SLVERR && (!m->link_up || t <= m->t_up + 16)) {
+    if (!any_sent && resp == RESP_SLVERR) {
+      /* R cannot tell a refusal from a request accepted at D or D + 1 and then discarded, so
+         the counts stay free */
       for (i = 0; i < r->mrd_count; i++) {
         mrd_t *q = &m->mrds.at[r->mrd_first + i];
         m->tlps.at[q->tlp].state = TLP_DISCARDED;
         q->done = 1;
       }
       read_resp_all(r, RESP_SLVERR);
-      settle_event(m, r->refused_event, 1);
+      if (!session_dead(m, r->session)) settle_event(m, r->refused_event, 1);
     } else {
       settle_event(m, r->refused_event, 0);
     }
@@ -1777,8 +1796,8 @@ static int match_completion(model_t *m, const uint32_t *hdr, int64_t t, int64_t 
 static void ib_cpl_sent(model_t *m, int64_t entry, int64_t t);
 
 static int do_tx_beat(model_t *m, int64_t t, int sop, int eop, const uint32_t *hdr,
-                        const uint32_t *data, int fc_ph, int fc_pd, int fc_nph, int fc_npd,
-                        int fc_cplh, int fc_cpld, int fc_inf) {
+                      const uint32_t *data, int fc_ph, int fc_pd, int fc_nph, int fc_npd,
+                      int fc_cplh, int fc_cpld, int fc_inf) {
   int limit[FC_NUM];
   int i;
   begin(m);
@@ -1813,7 +1832,9 @@ static int do_tx_beat(model_t *m, int64_t t, int sop, int eop, const uint32_t *h
     if (!m->link_up && t > m->t_down + 1)
       fail(m, "tl_tx sop at edge %lld while the link is down (edge %lld)", (long long)t,
            (long long)m->t_down);
-    check_credits(m, cls, dws, limit, fc_inf);
+    /* the limits fall back when the link goes down, and a TLP started before that is not
+       checked against them */
+    if (m->link_up || t < m->t_down) check_credits(m, cls, dws, limit, fc_inf);
     count_event(m, cls == CLS_P ? PTM_AXB_CNT_TX_MWR : cls == CLS_NP ? PTM_AXB_CNT_TX_MRD
                                                                      : PTM_AXB_CNT_TX_CPL,
                 -1, t);
@@ -2301,7 +2322,7 @@ static void fill_bytes(model_t *m, mrd_t *q, uint64_t from, int dws, const uint8
   }
 }
 
-/* A tag is outstanding from the edge its MRd is queued, sent or not: the MRds still queued hold
+/* A tag is outstanding from the edge its MRd is queued, sent or not. The MRds still queued hold
    the head of the free list, in queue order. */
 static void claim_queued_tag(model_t *m, int tag, int64_t t_sop) {
   int64_t i;
@@ -2339,8 +2360,8 @@ static void completion_rx(model_t *m, const fields_t *f, const uint32_t *hdr,
     if (m->tag_owner[tag] >= 0) q = &m->mrds.at[m->tag_owner[tag]];
     else if (m->quarantine[tag] && m->quarantine_tick[tag] >= t_sop - TICK_SLACK &&
              !(m->tick_exact && m->quarantine_tick[tag] == t_sop)) {
-      /* the tick that timed the request out and this completion meet: either order, except
-         that a sop at the timeout's own edge is unexpected */
+      /* The tick that timed the request out and this completion meet, so either order goes.
+         A sop at the timeout's own edge is unexpected. */
       mrd_t *late = &m->mrds.at[m->quarantine_mrd[tag]];
       next = late->timeout_next;
       remaining = (int)(late->last - next + 1);
@@ -2590,7 +2611,7 @@ static void rx_tlp(model_t *m, const uint32_t *hdr, const uint32_t *words, int b
 }
 
 static void do_rx_beat(model_t *m, int64_t t, int sop, int eop, const uint32_t *hdr,
-                         const uint32_t *data) {
+                       const uint32_t *data) {
   int i, k;
   begin(m);
   advance(m, t);
@@ -2614,7 +2635,7 @@ static void do_rx_beat(model_t *m, int64_t t, int sop, int eop, const uint32_t *
     m->rx_active = 0;
     m->rx_session = m->link_up ? m->session : m->session - 1;
     rx_tlp(m, m->rx_hdr, m->rx_data.at, m->rx_beats, m->rx_sop_edge, t);
-    if (!m->link_up && !m->rx_low_due && inbound_work(m, 1)) m->rx_low_due = t + 2;
+    if (!m->link_up && !m->rx_low_due && inbound_work(m, 1, t - AT_ONCE)) m->rx_low_due = t + 2;
   }
 }
 
@@ -2655,7 +2676,7 @@ static int axi_fields(model_t *m, const char *port, int id, uint64_t addr, int l
 }
 
 static int do_m_aw(model_t *m, int64_t t, int id, uint64_t addr, int len, int size,
-                     int burst, int lock, int cache, int prot) {
+                   int burst, int lock, int cache, int prot) {
   ib_write_t *w;
   int64_t i;
   begin(m);
@@ -2755,8 +2776,22 @@ static ib_read_t *next_ib_read(model_t *m, int64_t *head, int stage) {
   return NULL;
 }
 
+/* an inbound read started on AXI before a link down finishes there, and its completions are
+   discarded */
+static void lose_completions(model_t *m, ib_read_t *e, int64_t d) {
+  int j, lost = 0;
+  for (j = e->cpl_sent; j < e->cpl_planned; j++) {
+    add_event(m, PTM_AXB_CNT_TX_DISCARD, PTM_AXB_ERR_LINK_DOWN, NULL, d + 1, 0,
+              j < e->cpl_count ? EV_CERTAIN : EV_MAYBE);
+    lost = 1;
+  }
+  for (j = e->cpl_sent; j < e->cpl_count; j++) m->tlps.at[e->cpl_tlp[j]].state = TLP_DISCARDED;
+  if (lost) count_event(m, PTM_AXB_CNT_CPL_DISCARD, -1, d);
+  e->discarded = 1;
+}
+
 static int do_m_ar(model_t *m, int64_t t, int id, uint64_t addr, int len, int size,
-                     int burst, int lock, int cache, int prot) {
+                   int burst, int lock, int cache, int prot) {
   ib_read_t *e;
   begin(m);
   advance(m, t);
@@ -2767,9 +2802,10 @@ static int do_m_ar(model_t *m, int64_t t, int id, uint64_t addr, int len, int si
     return end(m);
   }
   if (e->maybe_discard) {
+    /* its AR was up when the link went down */
     e->maybe_discard = 0;
-    e->discarded = 0;
     settle_event(m, e->discard_event, 0);
+    lose_completions(m, e, m->t_down);
   }
   axi_fields(m, "m_axi AR", id, addr, len, size, burst, lock, cache, prot, e->axi_addr,
              e->beats - 1);
@@ -2845,7 +2881,7 @@ static void end_outbound_reads(model_t *m, int64_t d) {
     uint64_t a, start, stop;
     if (!session_dead(m, r->session) || r->resp != RESP_OKAY) continue;
 
-    /* beats that may sit in the output stage: every byte arrived and released */
+    /* beats that may sit in the output stage, with every byte arrived and released */
     for (k = r->beats_done; k <= r->len && stage_open && stage > 0; k++) {
       beat_bytes(r, k, &start, &stop);
       for (a = start; a <= stop && stage_open; a++) {
@@ -2883,7 +2919,8 @@ static void end_outbound_reads(model_t *m, int64_t d) {
 /* Outstanding and quarantined tags return to the free list at a link down. An MRd still queued
    may or may not have taken its tag yet (it takes one as it enters the transmit queue, after
    the completion buffer is reserved), so the tags at the head of the free list that queued MRds
-   may hold have no fixed place against the returned ones. */
+   may hold have no fixed place against the returned ones. An entry loosened at an earlier link
+   down may or may not have moved then, so it stays loose and the count skips it. */
 static void return_tags(model_t *m, int64_t d) {
   int tag, queued = 0;
   int64_t i;
@@ -2893,7 +2930,21 @@ static void return_tags(model_t *m, int64_t d) {
         session_dead(m, tlp->session))
       queued++;
   }
-  for (i = 0; i < m->free_tags.n && i < queued; i++) m->free_tags.at[i].t_hi = d + LINK_SLACK;
+  if (m->trace) {
+    for (i = 0; i < m->free_tags.n; i++)
+      trace(m, "free list %lld: tag %d [%lld, %lld]%s", (long long)i, m->free_tags.at[i].tag,
+            (long long)m->free_tags.at[i].t_lo, (long long)m->free_tags.at[i].t_hi,
+            m->free_tags.at[i].loose ? " loose" : "");
+    trace(m, "%d MRds queued", queued);
+  }
+  for (i = 0; i < m->free_tags.n; i++) {
+    free_tag_t *f = &m->free_tags.at[i];
+    if (!f->loose && queued > 0) {
+      f->loose = 1;
+      queued--;
+    }
+    if (f->loose) f->t_hi = d + LINK_SLACK;
+  }
   for (tag = 0; tag < TAGS; tag++) {
     if (m->tag_owner[tag] >= 0 || m->quarantine[tag]) free_tag(m, tag, d, d + LINK_SLACK);
     m->tag_owner[tag] = -1;
@@ -2934,7 +2985,6 @@ static void purge_dead(model_t *m) {
       m->ibw.at[i].t_done = d;
   for (i = m->ibr_cpl_head; i < m->ibr.n; i++) {
     ib_read_t *e = &m->ibr.at[i];
-    int j, lost = 0;
     if (!session_dead(m, e->session) || e->finished || e->discarded) continue;
     if (e->kind == IB_READ && !e->ar_done) {
       e->discarded = 1;
@@ -2952,14 +3002,7 @@ static void purge_dead(model_t *m) {
       e->discarded = 1;
       continue;
     }
-    for (j = e->cpl_sent; j < e->cpl_planned; j++) {
-      add_event(m, PTM_AXB_CNT_TX_DISCARD, PTM_AXB_ERR_LINK_DOWN, NULL, d + 1, 0,
-                j < e->cpl_count ? EV_CERTAIN : EV_MAYBE);
-      lost = 1;
-    }
-    for (j = e->cpl_sent; j < e->cpl_count; j++) m->tlps.at[e->cpl_tlp[j]].state = TLP_DISCARDED;
-    if (lost) count_event(m, PTM_AXB_CNT_CPL_DISCARD, -1, d);
-    e->discarded = 1;
+    lose_completions(m, e, d);
   }
   credits_reset(m);
 }
@@ -2976,7 +3019,7 @@ static void do_link(model_t *m, int64_t t, int up) {
     m->ever_down = 1;
     m->purge_pending = 1;
     m->credits_ignore_until = t + 1;
-    m->rx_low_due = inbound_work(m, 1) ? t + 2 : 0;
+    m->rx_low_due = inbound_work(m, 1, t - AT_ONCE) ? t + 2 : 0;
     trace(m, "link down");
     return;
   }
@@ -3145,17 +3188,20 @@ static void free_model(model_t *m) {
 
 /* levels, pending work and the end of a test */
 
-/* inbound work in flight: with axi_only, only what keeps a buffer or AXI busy for sure (a
-   completion formed and waiting for the link may or may not count as a full buffer) */
-static int inbound_work(model_t *m, int axi_only) {
+/* Inbound work in flight that arrived by edge seen. With axi_only, only what keeps a buffer or
+   AXI busy for sure counts, since a completion formed and waiting for the link may or may not
+   count as a full buffer. */
+static int inbound_work(model_t *m, int axi_only, int64_t seen) {
   int64_t i;
   for (i = m->ibw_b_head; i < m->ibw.n; i++) {
     const ib_write_t *w = &m->ibw.at[i];
+    if (w->t_arrive > seen) break;
     if (w->axi && !w->b_done && !(w->discarded && !w->maybe_discard)) return 1;
   }
   for (i = m->ibr_cpl_head < m->ibr_r_head ? m->ibr_cpl_head : m->ibr_r_head; i < m->ibr.n; i++) {
     const ib_read_t *e = &m->ibr.at[i];
     int axi_busy = e->kind == IB_READ && e->ar_done && e->r_beats < e->beats;
+    if (e->t_arrive > seen) break;
     if (axi_busy) return 1;
     if (e->discarded && !e->maybe_discard) continue;
     if (e->kind == IB_READ && !e->ar_done) return 1;
@@ -3164,10 +3210,10 @@ static int inbound_work(model_t *m, int axi_only) {
   return 0;
 }
 
-static int inbound_pending(model_t *m) { return inbound_work(m, 0); }
+static int inbound_pending(model_t *m) { return inbound_work(m, 0, NEVER); }
 
-/* a head request that might still have started on AXI after the link went down: once the
-   buffers report empty or the link is up again without it, it was discarded */
+/* A head request might still start on AXI after the link went down. Once the buffers report
+   empty or the link is up again without it, it was discarded. */
 static void settle_discards(model_t *m) {
   int64_t i;
   for (i = 0; i < m->ibw.n; i++)
@@ -3271,7 +3317,8 @@ static int do_rx_empty(model_t *m, int64_t t, int empty) {
   begin(m);
   advance(m, t);
   if (empty && m->ever_down && t > m->t_down + 1) settle_discards(m);
-  if (empty && inbound_work(m, 1))
+  /* a TLP that has just arrived may not have reached its buffer yet */
+  if (empty && inbound_work(m, 1, t - AT_ONCE))
     fail(m, "tl_rx_buffers_empty rose at edge %lld with inbound requests in flight",
          (long long)t);
   m->rx_empty = empty;
@@ -3407,13 +3454,14 @@ static void run_replays(holder_t *h) {
 static int fork_done(model_t *m, const fork_t *f) {
   if (f->kind == FORK_W) {
     const wburst_t *w;
+    int64_t cursor = 0;
     int i;
     if (f->a >= m->wbursts.n) return 1;
     w = &m->wbursts.at[f->a];
     if (!w->b_done || m->w_head <= f->a) return 0;
     for (i = 0; i < w->tlp_count; i++) {
-      int state = m->tlps.at[w->tlp_first + i].state;
-      if (state != TLP_SENT && state != TLP_DISCARDED) return 0;
+      const tlp_t *tlp = burst_tlp(m, w, &cursor);
+      if (tlp && tlp->state != TLP_SENT && tlp->state != TLP_DISCARDED) return 0;
     }
     return 1;
   }
@@ -3456,7 +3504,7 @@ static void collapse(holder_t *h) {
   keep_copy(h, 0);
 }
 
-/* copies whose check failed drop out; when all fail, the first reports */
+/* copies whose check failed drop out, and when all fail the first one reports */
 static int verdict(holder_t *h, const int *failed) {
   int i, n = 0;
   for (i = 0; i < h->copies; i++)
@@ -3525,7 +3573,6 @@ const char *ptm_axb_ref_last_error(void *handle) {
 void ptm_axb_ref_trace(void *handle, int on) {
   holder_t *h = (holder_t *)handle;
   int i;
-  h->trace = on;
   EACH(h, i) h->copy[i]->trace = on;
 }
 
