@@ -10,9 +10,9 @@ is reported by ``make test`` but does not fail it.
 Failing tests
 -------------
 
-No test in the adapter's top-level or unit lists or in the arbiter's
-standalone or system lists fails at its listed seed, and
-``dv/known_failing.list`` is empty.
+No test in the adapter's top-level or unit lists, in the arbiter's
+standalone or system lists or in the bridge's standalone, looped or unit
+lists fails at its listed seed, and ``dv/known_failing.list`` is empty.
 
 Sign-off
 --------
