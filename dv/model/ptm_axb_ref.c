@@ -2916,10 +2916,10 @@ static void end_outbound_reads(model_t *m, int64_t d) {
   }
 }
 
-/* Outstanding and quarantined tags return to the free list at a link down. An MRd still queued
-   may or may not have taken its tag yet (it takes one as it enters the transmit queue, after
-   the completion buffer is reserved), so the tags at the head of the free list that queued MRds
-   may hold have no fixed place against the returned ones. An entry loosened at an earlier link
+/* Outstanding and quarantined tags return to the free list at a link down. An MRd takes its tag
+   as it is queued, after its burst has reserved completion buffer lines, so an MRd still waiting
+   here may or may not hold one. The tags at the head of the free list that such MRds may hold
+   therefore have no fixed place against the returned ones. An entry loosened at an earlier link
    down may or may not have moved then, so it stays loose and the count skips it. */
 static void return_tags(model_t *m, int64_t d) {
   int tag, queued = 0;
