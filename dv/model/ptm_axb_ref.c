@@ -749,6 +749,29 @@ static const cfg_t *choose_cfg(model_t *m, const cfg_t *first, const cfg_t *seco
   return first;
 }
 
+/* A register write races an AW or AR: fork the model on the two values the request may see. */
+static const cfg_t *choose_burst_cfg(model_t *m, const cfg_t *first, const cfg_t *second,
+                                     int replay_kind, int fork_kind, int64_t index, int64_t t,
+                                     int id, uint64_t addr, int len, int size, int burst,
+                                     int lock) {
+  replay_t call;
+  fork_t f;
+  memset(&call, 0, sizeof call);
+  memset(&f, 0, sizeof f);
+  call.kind = replay_kind;
+  call.t = t;
+  call.id = id;
+  call.addr = addr;
+  call.len = len;
+  call.size = size;
+  call.burst = burst;
+  call.lock = lock;
+  f.kind = fork_kind;
+  f.a = index;
+  return choose_cfg(m, first, second, &call, &f);
+}
+
+
 static int crosses(uint64_t first, uint64_t last, uint32_t code_a, uint32_t code_b) {
   uint64_t block = (uint64_t)size_bytes(code_a < code_b ? code_a : code_b);
   return code_a != code_b && first / block != last / block;
@@ -1175,21 +1198,8 @@ static void do_s_aw(model_t *m, int64_t t, int id, uint64_t addr, int len, int s
   w.session = m->session;
   last = (w.addr & ~((1ull << size) - 1)) + (uint64_t)(len + 1) * (1ull << size) - 1;
   if (cfg_choices(m, t, &c, &other) == 2 && request_differs(c, other, w.addr, last, 0)) {
-    replay_t call;
-    fork_t f;
-    memset(&call, 0, sizeof call);
-    memset(&f, 0, sizeof f);
-    call.kind = REPLAY_AW;
-    call.t = t;
-    call.id = id;
-    call.addr = addr;
-    call.len = len;
-    call.size = size;
-    call.burst = burst;
-    call.lock = lock;
-    f.kind = FORK_W;
-    f.a = m->wbursts.n;
-    c = choose_cfg(m, c, other, &call, &f);
+    c = choose_burst_cfg(m, c, other, REPLAY_AW, FORK_W, (int64_t)m->wbursts.n, t, id, addr, len,
+                         size, burst, lock);
   }
   w.cfg = *c;
   refuse = (c->ctrl & PTM_AXB_CTRL_ENABLE) ? refusal(m, t) : 1;
@@ -1349,21 +1359,8 @@ static void do_s_ar(model_t *m, int64_t t, int id, uint64_t addr, int len, int s
   if (!r.data || !r.state || !r.cpl) abort();
   memset(r.cpl, 0xFF, n * sizeof(int32_t));
   if (cfg_choices(m, t, &c, &other) == 2 && request_differs(c, other, r.first, r.last, 1)) {
-    replay_t call;
-    fork_t f;
-    memset(&call, 0, sizeof call);
-    memset(&f, 0, sizeof f);
-    call.kind = REPLAY_AR;
-    call.t = t;
-    call.id = id;
-    call.addr = addr;
-    call.len = len;
-    call.size = size;
-    call.burst = burst;
-    call.lock = lock;
-    f.kind = FORK_R;
-    f.a = m->rbursts.n;
-    c = choose_cfg(m, c, other, &call, &f);
+    c = choose_burst_cfg(m, c, other, REPLAY_AR, FORK_R, (int64_t)m->rbursts.n, t, id, addr, len,
+                         size, burst, lock);
   }
   refuse = (c->ctrl & PTM_AXB_CTRL_ENABLE) ? refusal(m, t) : 1;
   win = ob_window(c, r.first, r.last);
