@@ -19,6 +19,11 @@ create_clock -name port_clk -period $clock_period
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk port_clk}]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk port_clk}]
 
+# Port environment: each input is driven by a neighbour's flop through a BUFx2, and each
+# output sees about 4 fF (a neighbour's input buffer and some 20 um of wire).
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk]]
+set_load 4 [all_outputs]
+
 # data ports
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -max $io_max -clock port_clk $data_inputs

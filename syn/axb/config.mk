@@ -4,7 +4,8 @@ export DESIGN_NAME = ptm_axi_bridge
 export DESIGN_NICKNAME = ptm_axi_bridge
 export SDC_FILE = $(DESIGN_DIR)/constraints.sdc
 
-# the four buffers: ten 64 x 256 macros, timed at both corners
+# the four buffers: ten 64 x 256 macros. The platform gives the macro one typical view
+# (tt_1.0_25.0, fixed 50 ps setup and hold), so both corners time it with that view.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 export CORNER = WC
