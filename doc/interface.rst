@@ -2961,11 +2961,15 @@ response and data 0, in AR order with the others.
 A good burst reads the bytes from ``araddr`` to its last byte, (``araddr``
 aligned down to 2^``arsize``) + (``arlen`` + 1) × 2^``arsize`` - 1. It is
 split into MRds at 4 KB boundaries and at MRRS-aligned boundaries, each MRd
-with First and Last DW BE from its first and last byte. Before its first MRd
-is queued, the burst reserves its lines in the 8 KB completion buffer: the
-32-byte lines from its first byte to its last, in AR order around the
-buffer. Each MRd takes a tag from the free list as it is queued. Completions
-are therefore never refused.
+with First and Last DW BE from its first and last byte. A burst whose bytes
+span more than 255 lines of 32 bytes is a burst error instead: SLVERR on
+every beat, ``CNT_S_AXI_ERR`` and ``ERR_S_BURST``, and no MRd. Only a burst
+that crosses 4 KB against AXI's rule can be that long, for example an aligned
+INCR read of 256 beats of 32 bytes (8 KB). Before its first MRd is queued,
+the burst reserves its lines in the 8 KB completion buffer: the 32-byte lines
+from its first byte to its last, in AR order around the buffer. Each MRd
+takes a tag from the free list as it is queued. Completions are therefore
+never refused.
 
 Tags are 0 to 31 and are handed out in FIFO order of their return to the
 free list, 0 to 31 after reset. This keeps a tag unused as long as
@@ -3419,7 +3423,8 @@ Error classes and counters
    * - 9
      - ``ERR_S_BURST``
      - no
-     - An AXI request with a FIXED, WRAP or reserved burst.
+     - An AXI request with a FIXED, WRAP or reserved burst, or an AXI read
+       whose bytes span more than 255 lines of 32 bytes.
    * - 10
      - ``ERR_REFUSED``
      - no
@@ -3488,7 +3493,7 @@ wins.
    * - 17
      - ``CNT_S_AXI_ERR``
      - AXI requests answered DECERR or SLVERR for a window miss or a burst
-       type.
+       type, and AXI reads answered SLVERR for spanning more than 255 lines.
    * - 18
      - ``CNT_REFUSED``
      - AXI requests refused while disabled or link down.
@@ -3503,8 +3508,13 @@ wins.
      - Inbound reads whose completions were discarded at link down.
 
 A counter and its error bit change within three edges of the event, and the
-exact edge is not specified. Software reads counters once traffic has
-stopped. ``irq`` follows ``ERR_STATUS & IRQ_EN`` one cycle later.
+exact edge is not specified. AXI reads are the exception, because a read's
+checks complete in AR order. A read refused while disabled, a window miss or
+a FIXED burst that comes behind a read waiting for completion-buffer space is
+counted and flagged, and raises ``irq``, only when that read moves on. This
+can be hundreds of cycles after its AR, and it comes by the read's first R
+beat at the latest. Software reads counters once traffic has stopped.
+``irq`` follows ``ERR_STATUS & IRQ_EN`` one cycle later.
 
 Performance
 ~~~~~~~~~~~
