@@ -400,7 +400,8 @@ edge after the one that samples its last beat. In the cycle between the two
 it is checked and classified, with the classification rows as they are in
 that cycle. Every accepted DLLP is counted in ``CNT_DLLP_TX_IN`` whatever
 happens to it next. A DLLP whose accept edge falls in link state Reset is
-dropped without a count.
+dropped without a count. One accepted at the edge at which the link state
+enters Reset is handled and counted as usual, and then flushed.
 
 Flits on FDI receive
 ~~~~~~~~~~~~~~~~~~~~
@@ -832,12 +833,13 @@ A received flit is decided at edge B + 2, where B is the edge that samples its
 beat 1 on ``rdi_pl_data``. A flit that schedules a Nak requests it at that
 edge. The episode closes at the decision edge of a payload flit that is
 accepted or of a NOP flit with SEQ = expected - 1, and at the end of the
-first cycle in which the link state is not Active. A Nak requested at edge R
+first cycle in which the link state is not Active. A flit decided at the end
+of a cycle outside Active sees no Nak pending. A Nak requested at edge R
 is carried by the first flit started after R. With the transmit path
 unloaded (see `DLP insertion and the commit point`_) that is the first flit
-whose commit point is at edge R + 4 or later. For example, a CRC-bad flit whose beat 1 is
-sampled at edge 1000 requests a Nak at edge 1002, and on an unloaded path the
-first flit committed at edge 1006 or later carries it.
+whose commit point is at edge R + 4 or later. For example, a CRC-bad flit
+whose beat 1 is sampled at edge 1000 requests a Nak at edge 1002, and on an
+unloaded path the first flit committed at edge 1006 or later carries it.
 
 The Nak retry timer asks for the Nak again when the far side has not answered
 it. It starts at the start edge T of the flit that carries the episode's Nak,
@@ -2056,12 +2058,13 @@ Optimized_Update_FC flag and replace flag. At the accept edge, if the row
 that took the DLLP has its replace flag set, and the newest entry of the
 stack's queue has the same rewritten byte 0 and the same kind and is still in
 the queue after that edge, the new DLLP overwrites that entry in place
-(``CNT_DLLP_REPLACED``). Otherwise it joins the tail. A DLLP that finds the
-queue full after that edge is dropped (``CNT_DLLP_FULL``, class
-``ERR_DLLP_FULL``). Only the newest entry is ever replaced, because the
-adapter may hold an Update_FC and the Optimized_Update_FC of one type in one
-slot, and replacing an older entry would send the newer value ahead of a
-later DLLP for that slot.
+(``CNT_DLLP_REPLACED``). Otherwise it joins the tail. A DLLP accepted at the
+edge at which its stack leaves Active may replace the newest entry in this
+way before the queue is flushed. A DLLP that finds the queue full after its
+accept edge is dropped (``CNT_DLLP_FULL``, class ``ERR_DLLP_FULL``). Only
+the newest entry is ever replaced, because the adapter may hold an Update_FC
+and the Optimized_Update_FC of one type in one slot, and replacing an older
+entry would send the newer value ahead of a later DLLP for that slot.
 
 **Merge and serializer.** The serializer sends one DLLP at a time on
 ``ad_lp_dllp`` in 32 / ``DLLP_W`` consecutive cycles, byte 0 first, with
@@ -2071,8 +2074,11 @@ an edge when it is idle or its last beat leaves in the cycle before, so
 DLLPs follow each other with no gap. When both queues hold DLLPs it takes
 them in turn, starting with the stack whose DLLP it did not take last
 (stack 0 after ``rst_n``, and a link Reset keeps the turn). A stack's queue
-is not taken from once the stack has left Active. A DLLP accepted at an edge can be taken at the next
-edge at the earliest. Each DLLP taken is counted in ``CNT_DLLP_TX``.
+is not taken from once the stack has left Active. At the edge at which a
+stack leaves Active the serializer may still take its head, which is then
+sent and not counted as flushed. A DLLP accepted at an edge can be taken at
+the next edge at the earliest. Each DLLP taken is counted in
+``CNT_DLLP_TX``.
 
 With the serializer idle, a DLLP whose last beat is sampled at edge e is on
 ``ad_lp_dllp`` from the cycle after edge e + 2, so a DLLP takes two cycles
@@ -2158,7 +2164,9 @@ A message is sent when its beat 0 is granted into the arbiter's output
 register, which fixes its place in the adapter's stream, and it is received
 when its beat 1 arrives from the adapter. Messages are granted only while
 the adapter is Active, and they are received while it is Active or in
-Retrain.
+Retrain. A message whose beat 1 arrives while ``ad_pl_state_sts`` shows Reset
+or LinkError is still counted in ``CNT_MSG_RX``, and the adapter's state
+overrides its effect.
 
 Each end keeps three flags per stack. ``STATUS`` shows sent and got.
 
@@ -2181,7 +2189,9 @@ ACTIVE(N) is owed while the stack is enabled and sent is clear. When both
 messages are owed, the RESET(N) is granted first. In one clock cycle the
 arbiter applies a grant first, then a received message, then the enable, and
 last the adapter's state as ``ad_pl_state_sts`` shows it in that cycle, which
-overrides the rest.
+overrides the rest. A message received at edge W + 1 or later sees an enable
+written at edge W, and an ACTIVE(N) that the write makes owed is granted at a
+start edge W + 2 or later.
 
 .. list-table::
    :header-rows: 1
@@ -2716,7 +2726,9 @@ Ports
    * - ``tl_rx_buffers_empty``
      - out
      - 1
-     - High when every inbound buffer and queue is empty.
+     - High when every inbound buffer and queue is empty. Outside a link
+       down, how soon it falls after a TLP arrives and whether a completion
+       waiting for ``tl_tx`` keeps it low are not specified.
    * - ``psel`` ... ``pslverr``
      - 
      - 
@@ -2975,10 +2987,17 @@ Tags are 0 to 31 and are handed out in FIFO order of their return to the
 free list, 0 to 31 after reset. This keeps a tag unused as long as
 possible.
 
+Up to 17 read bursts can be outstanding at once, with their MRds queued or
+sent. Two more are accepted and wait before ``s_axi_arready`` falls, and
+further ARs wait. Bursts of one MRd each therefore use at most 17 of the 32
+tags.
+
 Completions for outbound reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A completion is matched by tag and requester ID. Its checks, in this order:
+A completion is matched by tag and requester ID. Its checks are listed in
+order, and the first row that applies decides. An unexpected completion
+therefore counts only as unexpected, whatever its status.
 
 .. list-table::
    :header-rows: 1
@@ -3073,8 +3092,9 @@ receive credits, the cases are, in this order:
        beat without; a memory request whose DWs cross a 4 KB boundary; an MWr
        longer than MPS; a memory, IO or Cfg request with Length 1 and Last DW
        BE nonzero, or with Length above 1 and First or Last DW BE zero
-     - Malformed likewise. A completion with a bad beat count is malformed
-       for the completion checks above.
+     - Malformed, returning the credits of its own class at once. A
+       completion with a bad beat count is malformed for the completion
+       checks above.
    * - MWr with EP set
      - Dropped, ``CNT_POISONED``, ``ERR_POISONED``, logged.
    * - MWr while disabled, or missing every inbound window
@@ -3100,7 +3120,7 @@ receive credits, the cases are, in this order:
 
 Every TLP that is not an overflow counts once in ``CNT_RX_P`` (MWr,
 messages), ``CNT_RX_NP`` (the request types) or ``CNT_RX_CPL``
-(completions); a malformed TLP of an unknown type counts in ``CNT_RX_P``.
+(completions), and every TLP of the first row counts in ``CNT_RX_P``.
 Dropped TLPs get no completion. A UR completion of an MRd has Byte Count the
 request's byte count and Lower Address bits 6:0 of its first enabled byte.
 The byte count of a read is, for Length 1, the bytes from the first to the
@@ -3173,9 +3193,9 @@ queued before it was queued (a P TLP queued at the same edge counts as
 later), and it leaves only after all of those have left. An NP entry waits
 whatever its attributes. Only a Cpl entry with RO set may leave ahead of
 earlier P. Cpl may pass NP, and P never waits for NP or Cpl. Among classes
-that are eligible and have credits, the bridge goes round robin (the class
-after the one that last started goes first), so a class without credits
-never blocks another.
+that are eligible and have credits, the bridge goes round robin in the
+order P, NP, Cpl (the class after the one that last started goes first), so
+a class without credits never blocks another.
 
 One TLP goes at a time. A TLP of N payload beats takes N cycles on
 ``tl_tx`` and one without payload takes one cycle, and the next TLP may
@@ -3192,6 +3212,8 @@ Link down and up
 ~~~~~~~~~~~~~~~~
 
 ``tl_link_up`` low is a mode change. Let D be the edge that samples it low.
+A TLP whose last beat is taken at D is received whole, and if it is the final
+completion of a request, that request keeps its data.
 
 * Outbound TLPs whose ``sop`` has not transferred by D + 1 are discarded and
   each counts in ``CNT_TX_DISCARD`` (``ERR_LINK_DOWN``), as do TLPs of
@@ -3210,12 +3232,17 @@ Link down and up
   Quarantined tags return to the free list in tag order.
 * AXI requests accepted from D + 2 on are refused (SLVERR) until the link is
   up. Requests accepted at D or D + 1 are either refused or accepted and
-  then discarded as above.
+  then discarded as above. With U the edge that samples ``tl_link_up`` high
+  again, requests accepted at U or U + 1 are either refused or served, and
+  from U + 2 on they are served.
 * Inbound TLPs not yet started on AXI (a write whose AW has not been issued,
   a read whose AR has not been issued, a queued UR request) are discarded
   and each counts in ``CNT_RX_DISCARD`` (``ERR_LINK_DOWN``). Those already
   started finish on AXI. Their completions are discarded, and each read that
-  loses a completion this way counts once in ``CNT_CPL_DISCARD``.
+  loses a completion this way counts once in ``CNT_CPL_DISCARD``. A UR
+  request or flush whose completion has been formed counts as started. Its
+  completion counts in ``CNT_TX_DISCARD`` and the request in
+  ``CNT_CPL_DISCARD``.
 * The credits of the old session are never returned, and the receive credit
   counts restart at zero.
 
@@ -3256,7 +3283,8 @@ Requests that meet
        old one. A burst or TLP keeps the values it started with.
    * - An APB write to a counter and an event on that counter in one cycle
      - The order is free: the counter reads 0 or 1 afterwards.
-   * - ``tl_link_up`` falling while a TLP is being received
+   * - ``tl_link_up`` falling while a TLP is being received, its last beat
+       not taken by D
      - The TLP is dropped without a count.
 
 Registers

@@ -351,13 +351,11 @@ Verification
   exactly-once bookkeeping. It can attach the reference model to each
   bridge (``+REF``) but does not by default.
 * Random traffic measures no counter saturation, and no test reaches it.
-* The specification leaves open how soon ``tl_rx_buffers_empty`` falls
-  after a TLP arrives and whether a completion waiting for ``tl_tx`` keeps it
-  low, in which order outstanding tags return to the free list at a link
-  down (only quarantined tags are ordered), and whether
-  ``CNT_RX_DISCARD`` counts at the link-down edge or as the queues drain.
-  The reference model accepts every outcome in these cases, so the tests do
-  not pin them down.
+* The specification leaves open in which order outstanding tags return to
+  the free list at a link down (only quarantined tags are ordered), and
+  whether ``CNT_RX_DISCARD`` counts at the link-down edge or as the queues
+  drain. The reference model accepts every outcome in these cases, so the
+  tests do not pin them down.
 * Of the bridge's 30 mutant rows, m71 and m88 survive their tests and are
   proved equivalent to the RTL by ``dv/mutants/equiv.sh``, which runs
   synthesis and the equivalence checker and so stays outside CI. m83 is
