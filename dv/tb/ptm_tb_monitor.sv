@@ -39,9 +39,6 @@ module ptm_tb_monitor
   longint beat1_cycle;
   bit held;
   beat_t held_data;
-  beat_t shown_data;
-  longint shown_since;
-  longint reset_seen;
   longint last_replay_cycle;
   logic [7:0] last_ack;
   longint unloaded_since = -1;
@@ -277,25 +274,18 @@ module ptm_tb_monitor
     held = rdi_lp_valid && !rdi_pl_trdy;
     held_data = rdi_lp_data;
 
-    // The pick happens when beat 0 is loaded into the output register, which can be at the edge
-    // the link leaves Active, with valid low until the link is back. So a flit starts when its
-    // beat 0 first shows on rdi_lp_data, with or without valid.
-    if (rdi_lp_data != shown_data) begin
-      shown_data  = rdi_lp_data;
-      shown_since = cycle;
-    end
+    // The commit point is the edge after which beat 0 is first driven with rdi_lp_valid high. A
+    // beat 0 loaded at the edge the link leaves Active is not driven until the link is back, so
+    // the data register alone does not tell the commit point.
     if (in_reset) begin
       out_beat_one = 1'b0;
-      start_valid = 1'b0;
-      reset_seen = cycle;
+      start_valid  = 1'b0;
     end else begin
       if (rdi_lp_valid && state != LINK_ACTIVE)
         tb_error($sformatf("%s: rdi_lp_valid outside Active", side_name(SIDE)));
       if (rdi_lp_valid && !out_beat_one && !start_valid) begin
-        // The output register keeps its data through Reset, and the first flit after it may
-        // load the same beat 0. That load happened at the edge before valid first showed.
         start_valid = 1'b1;
-        start_cycle = shown_since > reset_seen ? shown_since : cycle;
+        start_cycle = cycle;
         if (rdi_lp_data[HDR_NAK_BIT])
           ptm_ref_rx_nak_flit(model[FAR], 0, start_cycle,
                               int'(unloaded_since >= 0 && unloaded_since <= start_cycle - 5));
