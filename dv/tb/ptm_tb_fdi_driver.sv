@@ -218,6 +218,18 @@ module ptm_tb_fdi_driver
           lp_dllp <= dllp_value[dllp_beat*DLLP_W+:DLLP_W];
           lp_dllp_ofc <= dllp_toggle ? !dllp_is_ofc : dllp_is_ofc;
         end
+      end else if (directed_dllp_pending[SIDE]) begin
+        // a value chosen by the test
+        dllp_value = directed_dllp[SIDE];
+        dllp_is_ofc = 1'b0;
+        dllp_toggle = 1'b0;
+        dllp_slot = ptm_ref_classify(model[SIDE], int'(dllp_value[7:0]), 0);
+        dllp_slot = dllp_slot < 0 ? -1 : dllp_slot & 32'hF;
+        directed_dllp_pending[SIDE] = 1'b0;
+        last_dllp_start = cycle;
+        lp_dllp_valid <= 1'b1;
+        lp_dllp <= dllp_value[0+:DLLP_W];
+        lp_dllp_ofc <= 1'b0;
       end else if (dllp_on[SIDE] && cycle - last_dllp_start >= dllp_interval[SIDE]) begin
         make_dllp();
         last_dllp_start = cycle;

@@ -142,6 +142,10 @@ module ptm_tb_link
         timer = 20;
         force_link_error = 1'b0;
         $display("cycle %0d: link: LinkError", cycle);
+      end else if (force_phy_reset) begin
+        phy = PHY_RESET;
+        force_phy_reset = 1'b0;
+        $display("cycle %0d: link: Reset", cycle);
       end else if (any_reset) phy = PHY_RESET;
       else if (any_retrain || force_retrain) begin
         phy = PHY_RETRAIN;

@@ -137,7 +137,8 @@ package ptm_tb_pkg;
     FAULT_FLAG_ZERO,
     FAULT_DLP_UNCLASSIFIED,
     FAULT_DLP_MARKER,
-    FAULT_SEQ_SKIP
+    FAULT_SEQ_SKIP,
+    FAULT_NAK_SET
   } fault_e;
 
   // run settings
@@ -172,6 +173,8 @@ package ptm_tb_pkg;
   bit ofc_other[2];
   bit beat1_hold[2];
   bit dllp_beat1_hold[2];
+  bit directed_dllp_pending[2];
+  logic [31:0] directed_dllp[2];
 
   // per side: physical layer
   int stall_pct[2];
@@ -179,6 +182,7 @@ package ptm_tb_pkg;
   bit stall_after_beat0[2];
   bit force_retrain;
   bit force_link_error;
+  bit force_phy_reset;
   int train_cycles = 16;
   int retrain_cycles = -1;
   int sts_delay[2];  // set by the link model from its skew
@@ -361,6 +365,7 @@ package ptm_tb_pkg;
       case (fault)
         FAULT_SEQ_AHEAD: changed[8*SEQ_BYTE+:8] = flit[8*SEQ_BYTE+:8] + 8'd100;
         FAULT_SEQ_SKIP: changed[8*SEQ_BYTE+:8] = flit[8*SEQ_BYTE+:8] + 8'd1;
+        FAULT_NAK_SET: changed[HDR_NAK_BIT] = 1'b1;
         FAULT_KIND_RSVD: changed[1:0] = KIND_RSVD2;
         FAULT_NAK_RETIRED: begin
           changed[HDR_NAK_BIT] = 1'b1;

@@ -1437,6 +1437,7 @@ module ptm_tb_top
 
   `include "ptm_tb_cases.svh"
   `include "ptm_tb_timers.svh"
+  `include "ptm_tb_edges.svh"
 
   // Starts the run, picks the test and reports.
   initial begin
@@ -1545,6 +1546,11 @@ module ptm_tb_top
       "crc_ack_byte": test_crc_byte(ACK_BYTE);
       "replay_backpressure", "replay_backpressure_macro": test_replay_backpressure();
       "first_cycle": test_first_cycle();
+      "retrain_commit": test_retrain_commit();
+      "reset_at_decision": test_reset_at_decision();
+      "reset_after_decision": test_reset_after_decision();
+      "reset_one_cycle_a": test_reset_one_cycle(SIDE_A);
+      "reset_one_cycle_b": test_reset_one_cycle(SIDE_B);
       default: $fatal(1, "unknown test %s", test);
     endcase
     finish(test);
