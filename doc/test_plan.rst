@@ -120,7 +120,9 @@ cycle after a reset, M for the flit modes at both ``DLLP_W`` widths, I for
 the invariants and N for the cases added after the first plan. These are the
 timers at the edge and at their zero settings, the meetings of the replay
 timer and the Nak run, retry read data used only after its read, the skew of
-the link-up between the two ends, and CRC errors in SEQ and ACK_SEQ.
+the link-up between the two ends, CRC errors in SEQ and ACK_SEQ, a commit point
+that would fall at the edge the link leaves Active, link Resets at and just
+after a received flit's decision edge, and ``rst_n`` low for one cycle.
 
 The arbiter's rows have prefixes of two letters: AB for the bad inputs and
 mode changes in the specification's part on the arbiter, AL for its resets
@@ -533,6 +535,46 @@ code, are the bad messages of AB10 and AB11.
        whose last beat came at edge L
      - ``ptm_dllp_tx_tb.u_cover.pick_at_first_eligible_edge``
      - ``dllp_tx eligible_exact``, ``dllp_tx eligible_exact_w32``
+   * - N19
+     - A DLLP waits when the link leaves Active at the edge that would commit
+       its NOP flit, and a newer value for its slot replaces it during the
+       Retrain. The first flit after the Retrain carries the newer value.
+     - ``ptm_tb_top.u_cover.lp_dllp_replaced_in_retrain``
+     - ``retrain_commit``
+   * - N20
+     - A NOP flit for an owed ack would commit at the edge the link leaves
+       Active with no DLLP waiting, and a DLLP is stored during the Retrain.
+       The NOP flit carries it after the Retrain.
+     - ``ptm_tb_top.u_cover.lp_dllp_stored_in_retrain``
+     - ``retrain_commit``
+   * - N21
+     - ``fdi_pl_nio_req`` rises during Retrain for a DLLP that was waiting
+       when the link left Active (``REFRESH`` = 5)
+     - ``ptm_tb_top.u_cover.nio_request_in_retrain``
+     - ``retrain_commit``
+   * - N22
+     - A payload flit with the expected SEQ has its beat 1 sampled at edge B,
+       and ``fdi_pl_state_sts`` first shows Reset in the cycle that ends at
+       B + 3, after a Reset reported by the physical layer or a ``CTRL``
+       write that clears link enable. The flit is accepted and delivered.
+     - ``ptm_tb_top.u_cover.rx_accept_at_reset_edge``
+     - ``reset_at_decision``
+   * - N23
+     - The same with LinkError reported in the cycle that ends at B + 2
+     - ``ptm_tb_top.u_cover.rx_accept_at_link_error_edge``
+     - ``reset_at_decision``
+   * - N24
+     - A flit with the DLP flag over a zero DLP or with an unclassified DLLP
+       is accepted at edge D, and the link state enters Reset at D + 1 or
+       D + 2. The bad DLP is counted and flagged.
+     - ``ptm_tb_top.u_cover.rx_bad_dlp_before_reset``
+     - ``reset_after_decision``
+   * - N25
+     - ``rst_n`` of one adapter low for exactly one cycle with flits in
+       flight both ways, followed by an APB access in the first cycle after
+       it
+     - ``ptm_tb_top.u_cover.reset_one_cycle``
+     - ``reset_one_cycle_a``, ``reset_one_cycle_b``
    * - AB1
      - A DLLP from a stack that no map row takes
      - ``ptm_arb_tb.u_cover.tx_dllp_unmapped``

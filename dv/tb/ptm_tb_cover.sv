@@ -100,6 +100,13 @@ module ptm_tb_cover
     EV_APB_UNALIGNED,
     EV_APB_READ_ONLY_WRITE,
     EV_APB_AFTER_RST_N,
+    EV_LP_REPLACED_IN_RETRAIN,
+    EV_LP_STORED_IN_RETRAIN,
+    EV_NIO_IN_RETRAIN,
+    EV_ACCEPT_AT_RESET_EDGE,
+    EV_ACCEPT_AT_LINK_ERROR_EDGE,
+    EV_BAD_DLP_BEFORE_RESET,
+    EV_ONE_CYCLE_RESET,
     EV_COUNT
   } event_e;
 
@@ -149,6 +156,9 @@ module ptm_tb_cover
   int unsigned byte_syndrome[2][256];
   int rx_last_hold[2];
   longint rx_last_hold_cycle[2];
+  // beat 1 edges of the last payload flit taken in sequence and of the last bad DLP
+  longint rx_accept_edge[2] = '{-100, -100};
+  longint rx_bad_dlp_edge[2] = '{-100, -100};
 
   // transmit
   bit tx_second[2];
@@ -196,6 +206,8 @@ module ptm_tb_cover
   down_e down_cause;
   bit first_active_done[2];
   int since_rst[2];
+  int rst_low[2];
+  bit rst_in_flight[2];
   bit retrain_requested;
   bit retrain_entered;
   int recovery_left;
@@ -309,6 +321,7 @@ module ptm_tb_cover
     end
     if (flag && dlp == '0) begin
       raised[side][EV_FLAG_ZERO] = 1'b1;
+      rx_bad_dlp_edge[side] = cycle;
       return;
     end
     if (flag && dlp[MARKER_BIT]) begin
@@ -318,6 +331,7 @@ module ptm_tb_cover
     found = ptm_ref_classify(model[side], int'(dlp[7:0]), int'(flag));
     if (found < 0) begin
       raised[side][EV_RX_UNCLASSIFIED] = 1'b1;
+      rx_bad_dlp_edge[side] = cycle;
       return;
     end
     if (!found[8] && rx_last_hold[side] == (found & 32'hF) &&
@@ -346,6 +360,7 @@ module ptm_tb_cover
     if (kind == KIND_PAYLOAD) begin
       if (distance == 0) begin
         rx_expected[side]++;
+        rx_accept_edge[side] = cycle;
         nak_pending[side] = 1'b0;
         if (flit[HDR_DLP_FLAG_BIT] && flit[8*DLP_BYTE+MARKER_BIT] && !mode_active[1-side])
           raised[side][EV_ACCEPT_STANDARD_MARKER] = 1'b1;
@@ -466,6 +481,7 @@ module ptm_tb_cover
     if (slot_waiting[side][slot]) begin
       if (found[8]) begin
         raised[side][EV_LP_REPLACED] = 1'b1;
+        if (fdi_pl_state_sts[side] == LINK_RETRAIN) raised[side][EV_LP_REPLACED_IN_RETRAIN] = 1'b1;
         if (slot_ofc[side][slot] != ofc) raised[side][EV_LP_REPLACED_FORMAT] = 1'b1;
         if (replaying[side] && is_fc_code(value[7:0]))
           raised[side][EV_FC_REPLACED_IN_REPLAY] = 1'b1;
@@ -478,6 +494,8 @@ module ptm_tb_cover
       end
       return;
     end
+    if (store_empty && fdi_pl_state_sts[side] == LINK_RETRAIN)
+      raised[side][EV_LP_STORED_IN_RETRAIN] = 1'b1;
     slot_waiting[side][slot] = 1'b1;
     slot_value[side][slot] = value;
     slot_ofc[side][slot] = ofc;
@@ -558,6 +576,10 @@ module ptm_tb_cover
       if (rst_n[side] && !rst_previous[side] && access) raised[side][EV_APB_AFTER_RST_N] = 1'b1;
       if (rst_n[side] && !rst_previous[side] && rdi_pl_state_sts[side] == LINK_ACTIVE)
         raised[side][EV_SHORT_RESET] = 1'b1;
+      if (!rst_n[side] && rst_previous[side]) rst_in_flight[side] = in_flight;
+      if (rst_n[side] && !rst_previous[side] && rst_low[side] == 1 && rst_in_flight[side])
+        raised[side][EV_ONE_CYCLE_RESET] = 1'b1;
+      rst_low[side] = rst_n[side] ? 0 : rst_low[side] + 1;
 
       // a beat in the late end's first Active cycle, where the beat count restarts
       if (late_link_up && rdi_pl_valid[side]) raised[side][EV_RESTART_BEAT] = 1'b1;
@@ -577,7 +599,19 @@ module ptm_tb_cover
         if (tx_sent[0] == tx_acked[0] && tx_sent[1] == tx_acked[1])
           raised[side][EV_RETRAIN_REQUEST_NOP_ONLY] = 1'b1;
       end
-      if (fdi_pl_nio_req[side] && !nio_previous[side]) raised[side][EV_NIO_REQUEST] = 1'b1;
+      if (fdi_pl_nio_req[side] && !nio_previous[side]) begin
+        raised[side][EV_NIO_REQUEST] = 1'b1;
+        if (state == LINK_RETRAIN) raised[side][EV_NIO_IN_RETRAIN] = 1'b1;
+      end
+
+      // the first cycle of Reset or LinkError after a flit taken in sequence or a bad DLP
+      if (rst_n[side] && down(state) && !down(state_previous[side])) begin
+        if (cycle - rx_accept_edge[side] == 3)
+          raised[side][state == LINK_ERROR ? EV_ACCEPT_AT_LINK_ERROR_EDGE :
+                                             EV_ACCEPT_AT_RESET_EDGE] = 1'b1;
+        if (cycle - rx_bad_dlp_edge[side] inside {4, 5})
+          raised[side][EV_BAD_DLP_BEFORE_RESET] = 1'b1;
+      end
 
       if (rst_n[side] && down(state) && !down(state_previous[side]) && lp_beat[side] != 0)
         raised[side][EV_LP_DLLP_CUT] = 1'b1;
@@ -743,6 +777,15 @@ module ptm_tb_cover
   rx_hold_no_replace_back_to_back :
   cover property (@(posedge clk)
       seen[0][EV_RX_NO_REPLACE_BACK_TO_BACK] || seen[1][EV_RX_NO_REPLACE_BACK_TO_BACK]);
+  rx_accept_at_reset_edge :
+  cover property (@(posedge clk)
+      seen[0][EV_ACCEPT_AT_RESET_EDGE] || seen[1][EV_ACCEPT_AT_RESET_EDGE]);
+  rx_accept_at_link_error_edge :
+  cover property (@(posedge clk)
+      seen[0][EV_ACCEPT_AT_LINK_ERROR_EDGE] || seen[1][EV_ACCEPT_AT_LINK_ERROR_EDGE]);
+  rx_bad_dlp_before_reset :
+  cover property (@(posedge clk)
+      seen[0][EV_BAD_DLP_BEFORE_RESET] || seen[1][EV_BAD_DLP_BEFORE_RESET]);
 
   // acks, Naks and replays
   ack_bad :
@@ -824,6 +867,14 @@ module ptm_tb_cover
   cover property (@(posedge clk) seen[0][EV_PL_BACK_TO_BACK] || seen[1][EV_PL_BACK_TO_BACK]);
   nio_request :
   cover property (@(posedge clk) seen[0][EV_NIO_REQUEST] || seen[1][EV_NIO_REQUEST]);
+  lp_dllp_replaced_in_retrain :
+  cover property (@(posedge clk)
+      seen[0][EV_LP_REPLACED_IN_RETRAIN] || seen[1][EV_LP_REPLACED_IN_RETRAIN]);
+  lp_dllp_stored_in_retrain :
+  cover property (@(posedge clk)
+      seen[0][EV_LP_STORED_IN_RETRAIN] || seen[1][EV_LP_STORED_IN_RETRAIN]);
+  nio_request_in_retrain :
+  cover property (@(posedge clk) seen[0][EV_NIO_IN_RETRAIN] || seen[1][EV_NIO_IN_RETRAIN]);
 
   // registers
   apb_slave_error :
@@ -851,6 +902,8 @@ module ptm_tb_cover
   cover property (@(posedge clk) link_seen[LINK_EV_SKEWED_LINK_UP]);
   short_reset :
   cover property (@(posedge clk) seen[0][EV_SHORT_RESET] || seen[1][EV_SHORT_RESET]);
+  reset_one_cycle :
+  cover property (@(posedge clk) seen[0][EV_ONE_CYCLE_RESET] || seen[1][EV_ONE_CYCLE_RESET]);
 
   // the first cycle after a reset ends
   apb_after_reset_a :
