@@ -694,6 +694,128 @@ task automatic case_reset();
   step(2000);
 endtask
 
+// counts and error bits of every kind the bench can raise
+task automatic raise_errors();
+  for (int s = 0; s < 2; s++) begin
+    bad_bits[s] = 1;
+    dllp_bad[s] = BAD_UNMAPPED;
+  end
+  u_adapter.push_message(0, 'h07);
+  u_adapter.push_lone_beat0(1);
+  u_adapter.push_dllp(32'h0012_3400 | UNMAPPED_CODE, 1'b0);
+  reg_write(reg_map(0), bench_row(0) ^ 'h0000_0100, 4'hF, 1'b1);
+endtask
+
+task automatic expect_raised();
+  int unsigned want = ERR_RX_UNMAPPED | ERR_RX_PARTIAL | ERR_MAP_REFUSED |
+      err_bit(0, ERR_MSG_BAD);
+  int unsigned value;
+  for (int s = 0; s < 2; s++) want |= err_bit(s, ERR_FLIT_BITS) | err_bit(s, ERR_DLLP_UNMAPPED);
+  reg_read(ARB_REG_ERR_STATUS, value);
+  if ((value & want) != want)
+    tb_error($sformatf("before reset: ERR_STATUS %05x lacks %05x", value, want & ~value));
+  reg_read(ARB_REG_STATUS, value);
+  if (value[5:4] != 2'b11) tb_error($sformatf("before reset: STATUS %08x", value));
+  reg_read(ARB_REG_CNT_RX_UNMAPPED, value);
+  if (value == 0) tb_error("before reset: CNT_RX_UNMAPPED reads 0");
+  reg_read(ARB_REG_CNT_RX_PARTIAL, value);
+  if (value == 0) tb_error("before reset: CNT_RX_PARTIAL reads 0");
+  for (int s = 0; s < 2; s++) begin
+    reg_read(reg_cnt(s, CNT_FLIT_TX), value);
+    if (value == 0) tb_error($sformatf("before reset: stack %0d CNT_FLIT_TX reads 0", s));
+  end
+  if (!irq) tb_error("before reset: irq low");
+endtask
+
+task automatic expect_reset_values(int unsigned weight);
+  expect_read(ARB_REG_ID, ID_VALUE, "ID after reset");
+  expect_read(ARB_REG_CTRL, 0, "CTRL after reset");
+  expect_read(ARB_REG_STATUS, 0, "STATUS after reset");
+  expect_read(ARB_REG_IRQ_EN, 0, "IRQ_EN after reset");
+  expect_read(ARB_REG_ERR_STATUS, 0, "ERR_STATUS after reset");
+  expect_read(ARB_REG_WEIGHT, weight, "WEIGHT after reset");
+  expect_read(ARB_REG_CNT_RX_UNMAPPED, 0, "CNT_RX_UNMAPPED after reset");
+  expect_read(ARB_REG_CNT_RX_PARTIAL, 0, "CNT_RX_PARTIAL after reset");
+  for (int row = 0; row < 8; row++)
+    expect_read(reg_map(row), 0, $sformatf("MAP(%0d) after reset", row));
+  for (int s = 0; s < 2; s++)
+    for (int k = 0; k < STACK_COUNTERS; k++)
+      expect_read(reg_cnt(s, k), 0, $sformatf("stack %0d counter %0d after reset", s, k));
+  if (irq) tb_error("irq high after reset");
+endtask
+
+// rst_n low for exactly one edge, with the setup phase of an access in that cycle
+task automatic pulse_reset(bit write, int unsigned addr, int unsigned data,
+                           int unsigned read_want);
+  @(negedge clk);
+  rst_n = 1'b0;
+  adapter_state = LINK_RESET;
+  for (int s = 0; s < 2; s++) offer_in_reset[s] = 1'b1;
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = write;
+  paddr = 12'(addr);
+  pwdata = data;
+  pstrb = 4'hF;
+
+  @(negedge clk);
+  rst_n = 1'b1;
+  penable = 1'b1;
+  @(posedge clk);
+  if (!pready || pslverr)
+    tb_error($sformatf("access to %03x in the first cycle after a one-cycle reset: pready %0d pslverr %0d",
+                       addr, pready, pslverr));
+  if (!write && prdata != read_want)
+    tb_error($sformatf("%03x reads %08x in the first cycle after a one-cycle reset, expected %08x",
+                       addr, prdata, read_want));
+  @(negedge clk);
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
+  step(5);
+  for (int s = 0; s < 2; s++) offer_in_reset[s] = 1'b0;
+  clear_tallies();
+endtask
+
+task automatic bring_up_again();
+  program_map();
+  reg_write(ARB_REG_IRQ_EN, ERR_ALL);
+  adapter_state = LINK_ACTIVE;
+  step(5);
+  reg_write(ARB_REG_CTRL, 3);
+  link_up();
+endtask
+
+task automatic case_reset_one_cycle();
+  start(5, 3);
+  for (int s = 0; s < 2; s++) stack_traffic(s, 1'b1, 10, 10, 1'b1, 10, 10);
+  rx_traffic(1'b1);
+
+  // a read of a counter that held counts
+  step(300);
+  raise_errors();
+  step(400);
+  expect_raised();
+  step(37);
+  pulse_reset(1'b0, reg_cnt(0, CNT_FLIT_TX), 0, 0);
+  expect_reset_values(32'h0000_0101);
+
+  // a write in the first cycle, the second time
+  bring_up_again();
+  set_weights(5, 3);
+  step(300);
+  raise_errors();
+  step(400);
+  expect_raised();
+  step(41);
+  pulse_reset(1'b1, ARB_REG_WEIGHT, 32'h0000_0702, 0);
+  weight_used = '{2, 7};
+  expect_reset_values(32'h0000_0702);
+
+  bring_up_again();
+  step(2000);
+endtask
+
 task automatic case_rx_drop();
   start();
   for (int s = 0; s < 2; s++) stack_traffic(s, 1'b1);
@@ -777,6 +899,7 @@ task automatic run_case(string test);
     "arb_handshake": case_handshake();
     "arb_registers": case_registers();
     "arb_reset_init": case_reset();
+    "arb_reset_one_cycle": case_reset_one_cycle();
     default: $fatal(1, "unknown test %s", test);
   endcase
 endtask
