@@ -510,6 +510,7 @@ task automatic run_case(string test);
     "axb_perf_ib_read": case_perf_ib_read();
     "axb_perf_mixed": case_perf_mixed();
     "axb_latency": case_latency();
+    "axb_latency_w_order": case_latency_w_order();
     default: $fatal(1, "no test named %s", test);
   endcase
 endtask

@@ -49,6 +49,8 @@ module ptm_axb_tb_master
   int b_stall_pct = 0;
   int r_stall_pct = 0;
   bit w_early = 1'b0;
+  bit aw_hold = 1'b0;
+  bit w_hold = 1'b0;
   bit b_hold = 1'b0;
   bit r_hold = 1'b0;
   bit offer_at_rise = 1'b0;
@@ -249,7 +251,7 @@ module ptm_axb_tb_master
         note($sformatf("master %s accepted", b.show()));
       end
       if (!busy) begin
-        if (aw_queue.size() > 0 && !rng.percent(aw_gap_pct)) begin
+        if (aw_queue.size() > 0 && !aw_hold && !rng.percent(aw_gap_pct)) begin
           drive_aw(aw_queue[0]);
           s_axi_awvalid <= 1'b1;
         end else begin
@@ -282,7 +284,7 @@ module ptm_axb_tb_master
         end
       end
       if (!busy) begin
-        if (w_queue.size() > 0 && !rng.percent(w_gap_pct)) begin
+        if (w_queue.size() > 0 && !w_hold && !rng.percent(w_gap_pct)) begin
           s_axi_wdata <= w_queue[0].data[w_beat];
           s_axi_wstrb <= w_queue[0].strb[w_beat];
           s_axi_wlast <= w_beat == w_queue[0].len;

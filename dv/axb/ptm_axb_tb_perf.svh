@@ -219,3 +219,122 @@ task automatic case_latency();
   wait_for(1, to);
   expect_latency("R beat completing a CplD to its sop", from, to);
 endtask
+
+// AW and W arrival orders
+bit watch_writes;
+longint aw_edges[$];
+longint wlast_edges[$];
+longint sop_edges[$];
+longint stall_edges[$];
+
+always @(posedge clk) begin
+  if (watch_writes) begin
+    if (s_axi_awvalid && s_axi_awready) aw_edges.push_back(edges);
+    // wready may wait for AWVALID, so a W beat counts as stalled only once its AW has transferred
+    if (s_axi_wvalid && s_axi_wready) begin
+      if (s_axi_wlast) wlast_edges.push_back(edges);
+    end else if (s_axi_wvalid && aw_edges.size() > wlast_edges.size() &&
+                 aw_edges[wlast_edges.size()] < edges) begin
+      stall_edges.push_back(edges);
+    end
+    if (tl_tx_valid && tl_tx_sop) sop_edges.push_back(edges);
+  end
+end
+
+function automatic void clear_write_watch();
+  aw_edges.delete();
+  wlast_edges.delete();
+  sop_edges.delete();
+  stall_edges.delete();
+endfunction
+
+function automatic string edge_list(longint list[$]);
+  string text = "";
+  foreach (list[i]) text = {text, $sformatf("%s%0d", i == 0 ? "" : " ", list[i])};
+  return text;
+endfunction
+
+task automatic expect_no_w_stall(string name);
+  if (stall_edges.size() != 0)
+    tb_error($sformatf("%s: wready low with wvalid held and its AW taken at edges %s", name,
+                       edge_list(stall_edges)));
+endtask
+
+// One burst alone. W is offered lead cycles after AW, or before it when lead is negative.
+task automatic write_in_order(int len, int lead, int index);
+  bit [AXI_ADDR_W-1:0] addr = OB_AXI_BASE[0] + 48'h4000 + 48'(256 * index);
+  string name;
+  longint done;
+  longint sop = -1;
+  int waited = 0;
+
+  clear_write_watch();
+  watch_writes = 1'b1;
+  u_master.w_early = 1'b1;
+  u_master.aw_hold = 1'b1;
+  u_master.w_hold = 1'b1;
+  u_master.write(index % 4, addr, len);
+  step(2);
+  if (lead < 0) begin
+    u_master.w_hold = 1'b0;
+    step(-lead);
+    u_master.aw_hold = 1'b0;
+  end else begin
+    u_master.aw_hold = 1'b0;
+    step(lead);
+    u_master.w_hold = 1'b0;
+  end
+  while ((wlast_edges.size() == 0 || aw_edges.size() == 0 || sop_edges.size() == 0) &&
+         waited++ < 200)
+    step(1);
+  drain();
+  watch_writes = 1'b0;
+  u_master.w_early = 1'b0;
+
+  if (lead == 0) name = $sformatf("%0d-beat burst, W offered with AW", len + 1);
+  else
+    name = $sformatf("%0d-beat burst, W offered %0d cycle%s %s AW", len + 1,
+                     lead < 0 ? -lead : lead, (lead == 1 || lead == -1) ? "" : "s",
+                     lead < 0 ? "before" : "after");
+  if (aw_edges.size() != 1 || wlast_edges.size() != 1 || sop_edges.size() != 1) begin
+    tb_error($sformatf("%s: AW at %s, wlast at %s, sop at %s", name, edge_list(aw_edges),
+                       edge_list(wlast_edges), edge_list(sop_edges)));
+    return;
+  end
+  // when every W beat came first, the burst is complete only once its AW transfers
+  done = wlast_edges[0] > aw_edges[0] ? wlast_edges[0] : aw_edges[0];
+  sop = sop_edges[0];
+  if (sop <= done) tb_error($sformatf("%s: MWr sop at %0d, before the burst was complete at %0d",
+                                      name, sop, done));
+  expect_latency($sformatf("%s (AW at %0d, wlast at %0d), last of AW and W to MWr sop", name,
+                           aw_edges[0], wlast_edges[0]), done, sop);
+  expect_no_w_stall(name);
+endtask
+
+task automatic case_latency_w_order();
+  int lengths[3] = '{0, 1, 7};
+  int leads[6] = '{-3, -1, 0, 1, 2, 5};
+  int train[6] = '{1, 0, 1, 7, 1, 1};
+  int index = 0;
+  perf_start();
+
+  foreach (lengths[l])
+    foreach (leads[k]) begin
+      write_in_order(lengths[l], leads[k], index);
+      index++;
+    end
+
+  // a train of bursts offered at once, AW and the first W beat together
+  clear_write_watch();
+  watch_writes = 1'b1;
+  u_master.w_early = 1'b1;
+  foreach (train[i]) u_master.write(i % 4, OB_AXI_BASE[0] + 48'h8000 + 48'(256 * i), train[i]);
+  drain();
+  watch_writes = 1'b0;
+  u_master.w_early = 1'b0;
+  figure("train of six bursts, W beats stalled after their AW", real'(stall_edges.size()),
+         "cycles", "target 0");
+  if (wlast_edges.size() != 6)
+    tb_error($sformatf("train: %0d bursts completed on W, expected 6", wlast_edges.size()));
+  expect_no_w_stall("train of six bursts");
+endtask

@@ -332,6 +332,8 @@ endtask
 
 task automatic release_holds();
   note("holds released");
+  u_master.aw_hold = 1'b0;
+  u_master.w_hold = 1'b0;
   u_master.b_hold = 1'b0;
   u_master.r_hold = 1'b0;
   u_memory.aw_hold = 1'b0;
