@@ -256,8 +256,8 @@ endfunction
 
 task automatic expect_no_w_stall(string name);
   if (stall_edges.size() != 0)
-    tb_error($sformatf("%s: wready low with wvalid held and its AW taken at edges %s", name,
-                       edge_list(stall_edges)));
+    tb_error($sformatf("%s: wready low with wvalid held and its AW taken at edges %s (AW at %s, wlast at %s)",
+                       name, edge_list(stall_edges), edge_list(aw_edges), edge_list(wlast_edges)));
 endtask
 
 // One burst alone. W is offered lead cycles after AW, or before it when lead is negative.
