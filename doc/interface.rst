@@ -3573,7 +3573,8 @@ ready ports and credits.
        and CplD each, with ``tl_rx`` at the partner's full rate drained
        without loss of rate
      - at least 0.9 summed, each at least 0.4
-   * - Latency: AR to MRd ``sop``; last W beat to MWr ``sop``; ``tl_rx``
-       ``eop`` to AWVALID or ARVALID; final completion beat to RVALID; the R
-       beat that completes a completion's data to its ``sop``
+   * - Latency: AR to MRd ``sop``; last W beat, or its AW where that
+       transfers later, to MWr ``sop``; ``tl_rx`` ``eop`` to AWVALID or
+       ARVALID; final completion beat to RVALID; the R beat that completes a
+       completion's data to its ``sop``
      - at most 4 cycles each
