@@ -1,8 +1,9 @@
-// Outbound posted writes. We decode each AW against the outbound windows, then walk the
-// burst's DWs in address order and cut them into MWr TLPs at MPS boundaries and wherever the
-// byte enables could not continue a TLP. The pack stage realigns each TLP to lane 0 in fresh
-// lines of the posted buffer and queues its header when it closes; B follows once the burst's
-// last TLP is queued. The P source (ptm_axb_ob_write_src) streams queued TLPs to the arbiter.
+// Outbound posted writes. We decode each AW against the outbound windows as it is accepted,
+// then walk the burst's DWs in address order and cut them into MWr TLPs at MPS boundaries and
+// wherever the byte enables could not continue a TLP. The pack stage realigns each TLP to lane 0
+// in fresh lines of the posted buffer and queues its header when it closes; B follows once the
+// burst's last TLP is queued. The P source (ptm_axb_ob_write_src) streams queued TLPs to the
+// arbiter.
 module ptm_axb_ob_write
   import ptm_axb_pkg::*;
 #(
@@ -125,6 +126,8 @@ module ptm_axb_ob_write
   // ------------------------------------------------------------------------------------------
   // AW: window match at the handshake
 
+  // The whole decode, response included, runs in the handshake cycle and the burst is queued at
+  // that edge, so that a W beat that comes with its AW or ahead of it is cut in the next cycle.
   logic                          aw_take;
   logic [           WINDOWS-1:0] window_hit;
   logic                          hit_any;
@@ -134,9 +137,15 @@ module ptm_axb_ob_write
   logic                          hit_ns;
   logic [            SPAN_W-1:0] span;
   logic                          size_ok;
+  logic [                   2:0] aw_size;
+  logic                          aw_refused;
+  logic                          aw_bad_burst;
 
   assign aw_take = s_axi_awvalid && s_axi_awready;
   assign size_ok = (s_axi_awsize <= AXI_SIZE_LINE);
+  assign aw_size = size_ok ? s_axi_awsize : AXI_SIZE_LINE;
+  assign aw_refused = !cfg.enable || !cfg.link_up;
+  assign aw_bad_burst = (s_axi_awburst != AXI_BURST_INCR) || !size_ok;
 
   always_comb begin
     for (int w = 0; w < WINDOWS; w++) begin
@@ -167,49 +176,6 @@ module ptm_axb_ob_write
   assign span = (SPAN_W'(s_axi_awlen) << s_axi_awsize[2:0])
       | ((SPAN_W'(1) << s_axi_awsize[2:0]) - 1'b1);
 
-  logic                          aw1_valid;
-  logic [          AXI_ID_W-1:0] aw1_id;
-  logic [        AXI_ADDR_W-1:0] aw1_addr;
-  logic [                   7:0] aw1_len;
-  logic [                   2:0] aw1_size;
-  logic                          aw1_refused;
-  logic                          aw1_bad_burst;
-  logic                          aw1_hit;
-  logic [PCIE_ADDR_W-1:PAGE_LSB] aw1_pcie_base;
-  logic [ AXI_ADDR_W-1:PAGE_LSB] aw1_offset_mask;
-  logic                          aw1_ro;
-  logic                          aw1_ns;
-  logic [            SPAN_W-1:0] aw1_span;
-  logic [                  15:0] aw1_requester_id;
-  logic [                   1:0] aw1_mps;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aw1_valid <= 1'b0;
-    end else begin
-      aw1_valid <= aw_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_take) begin
-      aw1_id           <= s_axi_awid;
-      aw1_addr         <= s_axi_awaddr;
-      aw1_len          <= s_axi_awlen;
-      aw1_size         <= size_ok ? s_axi_awsize : AXI_SIZE_LINE;
-      aw1_refused      <= !cfg.enable || !cfg.link_up;
-      aw1_bad_burst    <= (s_axi_awburst != AXI_BURST_INCR) || !size_ok;
-      aw1_hit          <= hit_any;
-      aw1_pcie_base    <= hit_pcie_base;
-      aw1_offset_mask  <= hit_offset_mask;
-      aw1_ro           <= hit_ro;
-      aw1_ns           <= hit_ns;
-      aw1_span         <= span;
-      aw1_requester_id <= cfg.requester_id;
-      aw1_mps          <= cfg.mps;
-    end
-  end
-
   // Exclusive access is not supported, so awlock is answered like a normal write.
   logic unused_aw;
   assign unused_aw = ^{s_axi_awlock, s_axi_wlast};
@@ -220,44 +186,44 @@ module ptm_axb_ob_write
   logic [SPAN_W:0] end_offset;
   logic [PAGE_W-1:0] page_change;
   logic crosses;
-  logic [1:0] aw1_resp;
-  burst_t aw1_burst;
+  logic [1:0] aw_resp;
+  burst_t aw_burst;
 
-  assign end_offset = {1'b0, aw1_addr[SPAN_W-1:0] & ~((SPAN_W'(1) << aw1_size) - 1'b1)}
-      + {1'b0, aw1_span};
+  assign end_offset = {1'b0, s_axi_awaddr[SPAN_W-1:0] & ~((SPAN_W'(1) << aw_size) - 1'b1)}
+      + {1'b0, span};
 
   // The carry out of bit 12 ripples up through the run of ones above it.
   always_comb begin
     logic ones;
     ones = end_offset[SPAN_W];
-    page_change[0] = end_offset[PAGE_LSB] ^ aw1_addr[PAGE_LSB];
+    page_change[0] = end_offset[PAGE_LSB] ^ s_axi_awaddr[PAGE_LSB];
     for (int b = 1; b < PAGE_W; b++) begin
       page_change[b] = ones;
-      ones = ones && aw1_addr[PAGE_LSB+b];
+      ones = ones && s_axi_awaddr[PAGE_LSB+b];
     end
   end
 
-  assign crosses = |(page_change & ~aw1_offset_mask);
+  assign crosses = |(page_change & ~hit_offset_mask);
 
   always_comb begin
-    if (aw1_refused || aw1_bad_burst) aw1_resp = AXI_SLVERR;
-    else if (!aw1_hit || crosses) aw1_resp = AXI_DECERR;
-    else aw1_resp = AXI_OKAY;
+    if (aw_refused || aw_bad_burst) aw_resp = AXI_SLVERR;
+    else if (!hit_any || crosses) aw_resp = AXI_DECERR;
+    else aw_resp = AXI_OKAY;
   end
 
   always_comb begin
-    aw1_burst.id = aw1_id;
-    aw1_burst.resp = aw1_resp;
-    aw1_burst.len = aw1_len;
-    aw1_burst.size = aw1_size;
-    aw1_burst.addr = aw1_addr;
-    aw1_burst.lanes = beat_lanes(aw1_addr[4:0], aw1_size);
-    aw1_burst.pcie_base = aw1_pcie_base;
-    aw1_burst.offset_mask = aw1_offset_mask;
-    aw1_burst.ro = aw1_ro;
-    aw1_burst.ns = aw1_ns;
-    aw1_burst.requester_id = aw1_requester_id;
-    aw1_burst.mps = aw1_mps;
+    aw_burst.id = s_axi_awid;
+    aw_burst.resp = aw_resp;
+    aw_burst.len = s_axi_awlen;
+    aw_burst.size = aw_size;
+    aw_burst.addr = s_axi_awaddr;
+    aw_burst.lanes = beat_lanes(s_axi_awaddr[4:0], aw_size);
+    aw_burst.pcie_base = hit_pcie_base;
+    aw_burst.offset_mask = hit_offset_mask;
+    aw_burst.ro = hit_ro;
+    aw_burst.ns = hit_ns;
+    aw_burst.requester_id = cfg.requester_id;
+    aw_burst.mps = cfg.mps;
   end
 
   logic [CNT_NUM-1:0] aw_count;
@@ -266,14 +232,14 @@ module ptm_axb_ob_write
   always_comb begin
     aw_count = '0;
     aw_error = '0;
-    if (aw1_valid) begin
-      if (aw1_refused) begin
+    if (aw_take) begin
+      if (aw_refused) begin
         aw_count[CNT_REFUSED] = 1'b1;
         aw_error[ERR_REFUSED] = 1'b1;
-      end else if (aw1_bad_burst) begin
+      end else if (aw_bad_burst) begin
         aw_count[CNT_S_AXI_ERR] = 1'b1;
         aw_error[ERR_S_BURST]   = 1'b1;
-      end else if (aw1_resp == AXI_DECERR) begin
+      end else if (aw_resp == AXI_DECERR) begin
         aw_count[CNT_S_AXI_ERR] = 1'b1;
         aw_error[ERR_S_DECODE]  = 1'b1;
       end
@@ -293,8 +259,8 @@ module ptm_axb_ob_write
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (aw1_valid),
-      .push_data(aw1_burst),
+      .push     (aw_take),
+      .push_data(aw_burst),
       .pop      (burst_pop),
       .pop_data (burst),
       .empty    (burst_empty),
@@ -311,7 +277,7 @@ module ptm_axb_ob_write
     if (!rst_n) begin
       burst_doom <= '0;
     end else if (cfg.link_drop) begin
-      burst_doom <= burst_level + BURST_COUNT_W'(aw1_valid) - BURST_COUNT_W'(burst_pop);
+      burst_doom <= burst_level - BURST_COUNT_W'(burst_pop);
     end else if (burst_pop && (burst_doom != '0)) begin
       burst_doom <= burst_doom - 1'b1;
     end
@@ -319,25 +285,22 @@ module ptm_axb_ob_write
 
   assign head_doom = (burst_doom != '0) || cfg.link_drop;
 
-  // AW admission: bursts in decode or queued, and bursts not yet answered
-  logic [BURST_COUNT_W-1:0] bursts_held;
-  logic [BURST_COUNT_W-1:0] bursts_held_next;
+  // AW admission: queued bursts, and bursts not yet answered
+  logic [BURST_COUNT_W-1:0] bursts_next;
   logic [OUTSTANDING_W-1:0] outstanding;
   logic [OUTSTANDING_W-1:0] outstanding_next;
   logic                     b_take;
 
-  assign bursts_held_next = bursts_held + BURST_COUNT_W'(aw_take) - BURST_COUNT_W'(burst_pop);
+  assign bursts_next = burst_level + BURST_COUNT_W'(aw_take) - BURST_COUNT_W'(burst_pop);
   assign outstanding_next = outstanding + OUTSTANDING_W'(aw_take) - OUTSTANDING_W'(b_take);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bursts_held   <= '0;
       outstanding   <= '0;
       s_axi_awready <= 1'b0;
     end else begin
-      bursts_held <= bursts_held_next;
       outstanding <= outstanding_next;
-      s_axi_awready <= (bursts_held_next < BURST_COUNT_W'(BURST_QUEUE_DEPTH))
+      s_axi_awready <= (bursts_next < BURST_COUNT_W'(BURST_QUEUE_DEPTH))
           && (outstanding_next < OUTSTANDING_W'(B_QUEUE_DEPTH));
     end
   end

@@ -253,7 +253,7 @@ bind ptm_axb_ob_write ptm_axb_ob_write_checker #(
     .s_axi_bvalid    (s_axi_bvalid),
     .s_axi_bready    (s_axi_bready),
     .link_drop       (cfg.link_drop),
-    .burst_push      (aw1_valid),
+    .burst_push      (aw_take),
     .burst_full      (burst_full),
     .burst_pop       (burst_pop),
     .burst_empty     (burst_empty),
