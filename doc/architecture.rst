@@ -703,6 +703,11 @@ buffer.
 Outbound writes
 ~~~~~~~~~~~~~~~
 
+Each AW is decoded in its handshake cycle (the window match, the check of
+the burst's last byte and the response) and enters a queue of four bursts at
+that edge, as a W beat enters the W queue. A W beat can therefore be walked
+as early as the cycle after it transfers, or after its AW if that comes later.
+
 The walk looks at one beat at a time and decides, for each of its eight DWs,
 whether it joins the open TLP. The rules need only the open TLP's first and
 last byte enables, its length and the address, so the decision is a flat
