@@ -488,6 +488,24 @@ the transmit store. The serializer loads the next hold in the cycle the last
 beat of the previous one leaves, so at ``DLLP_W`` 16 it forwards one DLLP per
 flit time with no gap.
 
+Link Reset on receive
+~~~~~~~~~~~~~~~~~~~~~
+
+We cut received flits on the link state in one place, the decision stage of
+``ptm_rdi_rx``. A flit that sees Reset in its decision cycle or the cycle
+before it is dropped there with no count. A flit decided in the last cycle
+before Reset reaches DLP receive and the retry unit in the first Reset cycles,
+and they finish it whole: it is delivered, its DLP is parsed and classified,
+and its ack fields are decoded against the sequence state as it stands. Every
+count it raises is kept. The flush still clears the holds, the serializer and
+the sequence state, so a DLLP that such a flit stores is lost with the holds.
+
+For example, with beat 1 sampled at edge 100 and the link state entering
+Reset at edge 102, the flit is accepted at edge 102 and counted in
+``CNT_RX_FLIT_ACCEPT``. Its beat 0 is driven on ``fdi_pl_data`` after edge 103,
+the second cycle in which ``fdi_pl_state_sts`` shows Reset, and a Nak it
+carries is counted in ``CNT_NAK_RX``.
+
 
 Control
 -------

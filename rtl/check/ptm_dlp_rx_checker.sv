@@ -8,6 +8,10 @@ module ptm_dlp_rx_checker
     input logic rst_n,
     input logic flush,
 
+    input logic in_valid,
+    input logic in_beat,
+    input logic in_deliver,
+
     input logic fdi_pl_valid,
     input logic out_beat,
 
@@ -73,6 +77,12 @@ module ptm_dlp_rx_checker
   else $error("receive hold replaced or refused a DLLP");
 
   // pl_data beats
+  // RDI receive makes the only Reset cut, so a flit marked for delivery always goes out.
+  a_flit_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_beat && in_deliver |=> fdi_pl_valid && !out_beat)
+  else $error("flit marked for delivery not started on pl_data");
+
   a_flit_beat1_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       fdi_pl_valid && !out_beat |=> fdi_pl_valid && out_beat)
@@ -90,6 +100,9 @@ bind ptm_dlp_rx ptm_dlp_rx_checker #(
     .clk              (clk),
     .rst_n            (rst_n),
     .flush            (flush),
+    .in_valid         (in.valid),
+    .in_beat          (in.beat),
+    .in_deliver       (in.deliver),
     .fdi_pl_valid     (fdi_pl_valid),
     .out_beat         (out_beat),
     .fdi_pl_dllp_valid(fdi_pl_dllp_valid),

@@ -18,6 +18,7 @@ module ptm_rdi_rx_checker
     input logic      [  SEQ_W-1:0] expected,
     input logic                    check_valid,
     input logic                    accept,
+    input logic                    accept_event,
     input logic                    duplicate,
     input logic                    schedule,
     input logic                    episode_end,
@@ -110,6 +111,11 @@ module ptm_rdi_rx_checker
       !nak_req && !ack_owed)
   else $error("rdi_rx: sequence state not cleared by flush");
 
+  // The decision is the only Reset cut, so an accept is counted even when Reset follows it.
+  accept_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> accept_event)
+  else $error("rdi_rx: accepted flit not counted");
+
   ack_owed_set :
   assert property (@(posedge clk) disable iff (!rst_n) (accept || duplicate) && !flush |=> ack_owed)
   else $error("rdi_rx: ack not owed after an accepted or duplicate flit");
@@ -201,6 +207,7 @@ bind ptm_rdi_rx ptm_rdi_rx_checker u_rdi_rx_checker (
     .expected    (expected_q),
     .check_valid (check_valid_q),
     .accept      (accept),
+    .accept_event(ev.rdi_rx.flit_accept),
     .duplicate   (duplicate),
     .schedule    (schedule),
     .episode_end (episode_end),

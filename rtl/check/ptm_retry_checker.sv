@@ -20,6 +20,9 @@ module ptm_retry_checker #(
     input logic                           ack_sent,
     input logic                           nak_sent,
     input logic                           nak_req,
+    input logic                           rx_valid,
+    input logic                           rx_nak,
+    input logic                           nak_counted,
     input logic               [SEQ_W-1:0] next_seq,
     input logic               [SEQ_W-1:0] last_seq,
     input logic               [SEQ_W-1:0] acked,
@@ -142,6 +145,11 @@ module ptm_retry_checker #(
   nak_only_requested :
   assert property (@(posedge clk) disable iff (!rst_n) nak_sent |-> ack_sent && nak_req);
 
+  // received acks
+  // A Nak from a flit decided just before Reset reaches us in the first Reset cycle.
+  every_nak_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_nak |=> nak_counted);
+
   // sequence state
   unacked_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) unacked <= DEPTH_SEQ);
@@ -202,6 +210,9 @@ bind ptm_retry ptm_retry_checker #(
     .ack_sent     (ack.ack_sent),
     .nak_sent     (ack.nak_sent),
     .nak_req      (ack.nak_req),
+    .rx_valid     (ack.rx_valid),
+    .rx_nak       (ack.rx_nak),
+    .nak_counted  (ev.retry.nak_rx),
     .next_seq     (next_q),
     .last_seq     (last_q),
     .acked        (acked_q),

@@ -56,7 +56,6 @@ module ptm_dlp_rx
   logic                             cand_valid;
   logic            [ DLLP_BITS-1:0] cand_dllp;
   logic                             cand_ofc;
-  logic                             cand_live;
   ptm_cls_result_t                  cls;
   logic                             accept;
 
@@ -111,9 +110,9 @@ module ptm_dlp_rx
   end
 
   // flit delivery
-  // A flit decided in the last Active cycle reaches us after the link state has gone to Reset,
-  // so beat 0 starts only outside Reset, and beat 1 goes out only behind its own beat 0.
-  assign deliver_beat = in.valid && in.deliver && (in.beat ? out_valid && !out_beat : !flush);
+  // RDI receive has already cut on the link state, so a flit marked for delivery goes out whole
+  // even when it arrives in the first Reset cycles.
+  assign deliver_beat = in.valid && in.deliver;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,7 +141,7 @@ module ptm_dlp_rx
 
   // DLP parse
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) cand_valid <= 1'b0;
+    if (!rst_n) cand_valid <= 1'b0;
     else cand_valid <= beat1 && !dlp_zero && !(flag && in.data[DLP_MARKER_BIT]);
   end
 
@@ -161,8 +160,7 @@ module ptm_dlp_rx
       .result    (cls)
   );
 
-  assign cand_live = cand_valid && !flush;
-  assign accept = cand_live && cls.hit;
+  assign accept = cand_valid && cls.hit;
 
   ptm_dllp_slots u_holds (
       .clk           (clk),
@@ -228,9 +226,9 @@ module ptm_dlp_rx
       events.marker_rx <= marker_delivered;
       events.replaced <= replaced;
       events.drop_noreplace <= refused;
-      events.drop_unclassified <= cand_live && !cls.hit;
-      events.flag_zero <= beat1 && !flush && flag && dlp_zero;
-      events.lo_dlp_marker <= beat1 && !flush && flag && in.data[DLP_MARKER_BIT] && ctrl.mode_lo;
+      events.drop_unclassified <= cand_valid && !cls.hit;
+      events.flag_zero <= beat1 && flag && dlp_zero;
+      events.lo_dlp_marker <= beat1 && flag && in.data[DLP_MARKER_BIT] && ctrl.mode_lo;
     end
   end
 

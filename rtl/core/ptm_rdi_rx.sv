@@ -166,6 +166,8 @@ module ptm_rdi_rx
   // The Nak state clears at the end of the first cycle outside Active, but counts as closed in it.
   assign nak_open = nak_pending_q && active;
 
+  // This is the one Reset cut on received flits. DLP receive and the retry unit finish a flit
+  // decided here, with its counts, even when they see it after the link state has gone to Reset.
   assign decide = check_valid_q && !flush;
   assign crc_good = tail_crc_q == expect_crc_q;
   assign good = decide && crc_good;
@@ -360,11 +362,6 @@ module ptm_rdi_rx
     end
   end
 
-  // A flit accepted in the last Active cycle reaches DLP receive in the first Reset cycle, where it
-  // is not delivered, so we withdraw its accept count there as well.
-  always_comb begin
-    ev.rdi_rx = events_q;
-    ev.rdi_rx.flit_accept = events_q.flit_accept && !flush;
-  end
+  assign ev.rdi_rx = events_q;
 
 endmodule

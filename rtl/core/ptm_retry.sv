@@ -167,13 +167,15 @@ module ptm_retry #(
   assign at_last = (ack.rx_seq == last_q);
   assign ahead = ack.rx_seq - acked_q;
   assign behind = (ahead >= BEHIND_MIN);
-  assign rx_nak = ack.rx_valid && ack.rx_nak && !flush;
+  // The ack fields of a flit decided just before Reset arrive in the first Reset cycle. We still
+  // decode them against the state as it stands, for their counts, and the flush clears it.
+  assign rx_nak = ack.rx_valid && ack.rx_nak;
 
-  assign retire = ack.rx_valid && !flush && in_window && !at_acked;
+  assign retire = ack.rx_valid && in_window && !at_acked;
   assign nak_replay = rx_nak && in_window && !at_last;
   assign nak_noop = rx_nak && in_window && at_last;
   assign nak_behind = rx_nak && !in_window && behind;
-  assign ack_bad = ack.rx_valid && !flush && !in_window && !(ack.rx_nak && behind);
+  assign ack_bad = ack.rx_valid && !in_window && !(ack.rx_nak && behind);
 
   // sequence state next values
   assign room = (unacked_q < DEPTH_SEQ);
