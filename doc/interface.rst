@@ -530,7 +530,12 @@ Link events
        pending, Nak timers and run counts cleared. A flit whose beat 1 was
        sampled at edge B is dropped with no count and no effect if
        ``fdi_pl_state_sts`` shows Reset or LinkError in the cycle that ends
-       at edge B + 1 or B + 2, that is, before its decision edge.
+       at edge B + 1 or B + 2, that is, before its decision edge. Any other
+       flit is handled whole even where that runs into Reset. Its beat 0 can
+       start on ``fdi_pl_data`` as late as the second cycle that shows
+       Reset, its ack fields are decoded and counted while the transmit
+       side's flush counts the flits unacked before them, and a DLLP that it
+       carries is classified and counted and then flushed with the holds.
    * - Active to Retrain
      - Stop starting flits. The output buffer keeps its whole flits, and a
        flit whose beat 0 has left is sent again from beat 0, with the DLP it
