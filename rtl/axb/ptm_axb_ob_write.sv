@@ -41,6 +41,7 @@ module ptm_axb_ob_write
   localparam int BURST_COUNT_W = $clog2(BURST_QUEUE_DEPTH) + 1;
   localparam int OUTSTANDING_W = $clog2(B_QUEUE_DEPTH) + 1;
   localparam int W_QUEUE_DEPTH = 2;
+  localparam int MAX_BURST_BEATS = 256;
   localparam int SPAN_W = 13;
   localparam int PAGE_W = AXI_ADDR_W - PAGE_LSB;
   localparam int B_W = AXI_ID_W + 2;
@@ -308,13 +309,17 @@ module ptm_axb_ob_write
   // ------------------------------------------------------------------------------------------
   // W input queue
 
-  logic                           w_take;
-  logic                           w_pop;
-  logic                           w_empty;
-  logic                           w_full;
-  logic [$clog2(W_QUEUE_DEPTH):0] w_level;
-  logic [             DATA_W-1:0] w_data;
-  logic [             STRB_W-1:0] w_strb;
+  localparam int W_LEVEL_W = $clog2(W_QUEUE_DEPTH) + 1;
+  localparam int W_BALANCE_W = $clog2(BURST_QUEUE_DEPTH * MAX_BURST_BEATS) + 1;
+
+  logic                 w_take;
+  logic                 w_pop;
+  logic                 w_empty;
+  logic                 w_full;
+  logic [W_LEVEL_W-1:0] w_level;
+  logic [W_LEVEL_W-1:0] w_level_next;
+  logic [   DATA_W-1:0] w_data;
+  logic [   STRB_W-1:0] w_strb;
 
   assign w_take = s_axi_wvalid && s_axi_wready;
 
@@ -334,12 +339,29 @@ module ptm_axb_ob_write
       .level    (w_level)
   );
 
+  // W beats taken less the beats of accepted AWs
+  logic signed [W_BALANCE_W-1:0] w_balance;
+  logic signed [W_BALANCE_W-1:0] w_balance_next;
+  logic                          w_room;
+  logic                          w_ahead_room;
+
+  assign w_balance_next = w_balance + W_BALANCE_W'(w_take)
+      - (aw_take ? W_BALANCE_W'(s_axi_awlen) + 1'b1 : '0);
+  assign w_level_next = w_level + W_LEVEL_W'(w_take) - W_LEVEL_W'(w_pop);
+  assign w_room = w_level_next < W_LEVEL_W'(W_QUEUE_DEPTH);
+
+  // At most W_QUEUE_DEPTH - 1 beats are taken ahead of their AW. The spare entry lets the
+  // first pop after the AW and the next beat share an edge, which the registered wready could
+  // not otherwise allow, and it keeps the latency of a short burst counted from its last beat.
+  assign w_ahead_room = w_balance_next < $signed(W_BALANCE_W'(W_QUEUE_DEPTH - 1));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      w_balance    <= '0;
       s_axi_wready <= 1'b0;
     end else begin
-      s_axi_wready <= (w_level + ($clog2(W_QUEUE_DEPTH) + 1)'(w_take) - ($clog2(W_QUEUE_DEPTH) + 1)
-                       '(w_pop)) < ($clog2(W_QUEUE_DEPTH) + 1)'(W_QUEUE_DEPTH);
+      w_balance    <= w_balance_next;
+      s_axi_wready <= w_room && w_ahead_room;
     end
   end
 

@@ -3,7 +3,8 @@ module ptm_axb_ob_write_checker
   import ptm_axb_pkg::*;
 #(
     parameter int AXI_ID_W      = 6,
-    parameter int BURST_COUNT_W = 3
+    parameter int BURST_COUNT_W = 3,
+    parameter int W_QUEUE_DEPTH = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -131,6 +132,24 @@ module ptm_axb_ob_write_checker
   a_b_limit :
   assert property (@(posedge clk) disable iff (!rst_n) open_bursts <= OUT_W'(B_QUEUE_DEPTH));
 
+  // W beats taken ahead of their AW, at most one less than the W queue holds
+  localparam int MAX_BURST_BEATS = 256;
+  localparam int AHEAD_W = $clog2(B_QUEUE_DEPTH * MAX_BURST_BEATS) + 2;
+
+  logic signed [AHEAD_W-1:0] w_ahead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_ahead <= '0;
+    end else begin
+      w_ahead <= w_ahead + AHEAD_W'(s_axi_wvalid && s_axi_wready)
+          - (aw_take ? AHEAD_W'(s_axi_awlen) + 1'b1 : '0);
+    end
+  end
+
+  a_w_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) w_ahead < $signed(AHEAD_W'(W_QUEUE_DEPTH)));
+
   // queues
   a_burst_push :
   assert property (@(posedge clk) disable iff (!rst_n) burst_push |-> !burst_full);
@@ -232,7 +251,8 @@ endmodule
 
 bind ptm_axb_ob_write ptm_axb_ob_write_checker #(
     .AXI_ID_W     (AXI_ID_W),
-    .BURST_COUNT_W(BURST_COUNT_W)
+    .BURST_COUNT_W(BURST_COUNT_W),
+    .W_QUEUE_DEPTH(W_QUEUE_DEPTH)
 ) u_ob_write_checker (
     .clk             (clk),
     .rst_n           (rst_n),
