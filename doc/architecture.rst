@@ -726,6 +726,18 @@ the burst's last byte and the response) and enters a queue of four bursts at
 that edge, as a W beat enters the W queue. A W beat can therefore be walked
 as early as the cycle after it transfers, or after its AW if that comes later.
 
+The W queue holds two beats, but it takes only one beat ahead of its AW. A
+count of the W beats taken less the beats of the accepted AWs
+(``w_balance``) holds ``s_axi_wready`` low while a beat is ahead. We keep
+the second entry free because ``s_axi_wready`` is a register and cannot
+foresee the first pop after the AW. With both entries filled ahead, it would
+stay low for a cycle after the AW. With one free, the next beat goes in at
+the same edge as that pop, so a master that holds its W beats sees them taken
+back to back from the edge after the AW. The limit also keeps short bursts
+within the latency target. For example, a two-beat burst whose W comes first
+has its second beat taken after the AW, and the MWr's ``sop`` follows that
+beat by 4 cycles.
+
 The walk looks at one beat at a time and decides, for each of its eight DWs,
 whether it joins the open TLP. The rules need only the open TLP's first and
 last byte enables, its length and the address, so the decision is a flat

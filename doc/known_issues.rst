@@ -312,14 +312,14 @@ Not done yet
 Design
 ~~~~~~
 
-* Size. ``make synth BLOCK=axb`` gives 131,312 cells, 31,872 of them
+* Size. ``make synth BLOCK=axb`` gives 131,251 cells, 31,883 of them
   registers, against the plan's estimate of about 50,000 cells besides the
   ten macros. Synthesized alone, the outbound write unit is about 31,000
   cells (its 32-entry header queue, a four-line prefetch queue and a
   four-burst decode queue hold most of its 7,500 registers) and completion
   receive about 26,000 (a slot per request, the age-matrix free list and the
   realigner). No unit has been made smaller yet.
-* Timing margin. Synthesis meets 2.78 ns with 10 ps to spare by its layout
+* Timing margin. Synthesis meets 2.78 ns with 4 ps to spare by its layout
   estimate. The latest path runs from ``tl_rx_hdr`` to the receive parse
   unit's count of PD credits in use. The transmit arbiter alone
   meets the clock with 94 ps, from the credit compare through the grant.

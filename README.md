@@ -256,7 +256,7 @@ transfers to the first edge that samples the resulting beat valid.
 | Looped storm of two bridges, RTT 100 | every transaction once, in order where PCIe requires it, every read seeing every write ordered before it, at least 20,000 transactions | 20,012 AXI transactions, 8,433,686 ordering checks over 852,647 DWs read, none failed; 0.40 payload beats per cycle on each link direction (seed 3) | `make test TEST=axb_loop_storm SEED=3 RTT=100` |
 | Ordering model | no error, under five minutes | no error, 2,876,842 states, 127 s | `make model` |
 | Planted one-line faults in the bridge (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 27 caught, 2 proved equivalent by synthesizing the mutated copy and checking it against the RTL (`dv/mutants/equiv.sh`, outside CI), 1 waived with its reason | `make mutants` |
-| Whole bridge synthesized for the ASAP7 slow corner | 2.78 ns; about 50,000 cells besides ten macros | 131,312 cells (31,872 registers), met with 10 ps to spare by synthesis's layout estimate; the cell count is missed (see the known issues) | `make synth BLOCK=axb` |
+| Whole bridge synthesized for the ASAP7 slow corner | 2.78 ns; about 50,000 cells besides ten macros | 131,251 cells (31,883 registers), met with 4 ps to spare by synthesis's layout estimate; the cell count is missed (see the known issues) | `make synth BLOCK=axb` |
 
 ## Running
 
