@@ -152,7 +152,13 @@ module ptm_ctrl_checker
 
   // mode
   mode_sampled_at_link_up :
-  assert property ($changed(mode_lo) |-> (state == LINK_ACTIVE) && ($past(state) == LINK_RESET))
+  assert property ($past(
+      rst_n
+  ) && $changed(
+      mode_lo
+  ) |-> (state == LINK_ACTIVE) && ($past(
+      state
+  ) == LINK_RESET))
   else $error("mode changed outside a link-up");
 
   // status, log and interrupt
@@ -161,7 +167,8 @@ module ptm_ctrl_checker
   else $error("irq does not match ERR_STATUS and IRQ_EN");
 
   // These loops keep their own copy of last cycle's values instead of using $past, which
-  // returned another loop instance's value in our Verilator runs.
+  // returned another loop instance's value in our Verilator runs. An edge that sampled rst_n low
+  // counts as a clear, because the copy still holds the value from before a one-cycle reset.
   logic [ERR_NUM-1:0] status_before;
   logic [ERR_NUM-1:0] status_cleared;
   logic [  CNT_W-1:0] count_before   [CNT_NUM];
@@ -169,8 +176,9 @@ module ptm_ctrl_checker
 
   for (genvar i = 0; i < ERR_NUM; i++) begin : g_status
     always_ff @(posedge clk) begin
-      status_before[i]  <= err_status[i];
-      status_cleared[i] <= write_access && (paddr == REG_ERR_STATUS) && pwdata[i] && pstrb[i/8];
+      status_before[i] <= err_status[i];
+      status_cleared[i] <= (write_access && (paddr == REG_ERR_STATUS) && pwdata[i] && pstrb[i/8])
+          || !rst_n;
     end
 
     status_cleared_by_write :
@@ -183,14 +191,14 @@ module ptm_ctrl_checker
   else $error("ERR_LOG rx_run set for class %0d", log_class);
 
   log_cleared_by_write :
-  assert property ($fell(log_valid) |-> $past(write_access && (paddr == REG_ERR_LOG)))
+  assert property ($fell(log_valid) |-> $past((write_access && (paddr == REG_ERR_LOG)) || !rst_n))
   else $error("ERR_LOG cleared without a write");
 
   // counters only grow, until written
   for (genvar n = 0; n < CNT_NUM; n++) begin : g_counter
     always_ff @(posedge clk) begin
       count_before[n]  <= counter[n];
-      count_cleared[n] <= write_access && (int'(paddr) == int'(REG_CNT_BASE) + 4 * n);
+      count_cleared[n] <= (write_access && (int'(paddr) == int'(REG_CNT_BASE) + 4 * n)) || !rst_n;
     end
 
     counter_monotonic :
