@@ -170,7 +170,7 @@ module ptm_arb_ctrl_checker
   else $error("accepted map write to row %0d not applied", written_index);
 
   rows_change_only_by_write :
-  assert property (map_flat != map_flat_before |-> map_written)
+  assert property ($past(rst_n) && (map_flat != map_flat_before) |-> map_written)
   else $error("map table changed without an accepted write");
 
   for (genvar n = 0; n < MAP_ROWS; n++) begin : g_map_reserved
@@ -186,7 +186,7 @@ module ptm_arb_ctrl_checker
 
   logic [STACKS-1:0] nio_expected;
 
-  always_ff @(posedge clk) nio_expected <= {STACKS{ad_pl_nio_req}} & stack_active;
+  always_ff @(posedge clk) nio_expected <= {STACKS{ad_pl_nio_req && rst_n}} & stack_active;
 
   for (genvar s = 0; s < STACKS; s++) begin : g_stack
     state_reset_in_virtual_reset :
@@ -239,14 +239,16 @@ module ptm_arb_ctrl_checker
   assert property ($past(rst_n) |-> irq == irq_expected)
   else $error("irq is not last cycle's ERR_STATUS & IRQ_EN");
 
-  // last cycle's values, kept per loop instance
+  // Last cycle's values, kept per loop instance. An edge that sampled rst_n low counts as a
+  // clear, because the copy still holds the value from before a one-cycle reset.
   logic [ERR_CLASS_NUM-1:0] status_before;
   logic [ERR_CLASS_NUM-1:0] status_cleared;
 
   for (genvar i = 0; i < ERR_CLASS_NUM; i++) begin : g_status
     always_ff @(posedge clk) begin
-      status_before[i]  <= err_status[i];
-      status_cleared[i] <= write_access && (paddr == ARB_ERR_STATUS) && pwdata[i] && pstrb[i/8];
+      status_before[i] <= err_status[i];
+      status_cleared[i] <= (write_access && (paddr == ARB_ERR_STATUS) && pwdata[i] && pstrb[i/8])
+          || !rst_n;
     end
 
     status_cleared_by_write :
@@ -261,7 +263,7 @@ module ptm_arb_ctrl_checker
   for (genvar n = 0; n < COUNTER_NUM; n++) begin : g_counter
     always_ff @(posedge clk) begin
       count_before[n]  <= counter[n];
-      count_cleared[n] <= cnt_clear[n];
+      count_cleared[n] <= cnt_clear[n] || !rst_n;
     end
 
     counter_monotonic :

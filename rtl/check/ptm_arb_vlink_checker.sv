@@ -177,7 +177,7 @@ module ptm_arb_vlink_checker
 
   // flush
   flush_on_leaving_active :
-  assert property ($fell(active) |-> flush)
+  assert property ($past(rst_n) && $fell(active) |-> flush)
   else $error("stack left Active without a flush");
 
   // coverage
