@@ -79,10 +79,18 @@ module ptm_dllp_tx_checker
     end
   end
 
+  // Checks follow the sampled reset, because a testbench may drive rst_n at the clock edge and
+  // the current value would turn them on at the edge that samples rst_n low.
+  default clocking @(posedge clk);
+  endclocking
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // order queue
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     a_queued_once :
-    assert property (@(posedge clk) disable iff (!rst_n) queued[s] == (SLOT_W + 1)'(slot_valid[s]))
+    assert property (queued[s] == (SLOT_W + 1)'(slot_valid[s]))
     else
       $error(
           "slot %0d valid %0b but queued %0d times", s, $sampled(slot_valid[s]), $sampled(queued[s])
@@ -90,73 +98,65 @@ module ptm_dllp_tx_checker
   end
 
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) order_count <= (SLOT_W + 1)'(SLOTS))
+  assert property (order_count <= (SLOT_W + 1)'(SLOTS))
   else $error("order queue holds %0d entries", order_count);
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stored |-> (order_count < (SLOT_W + 1)'(SLOTS)) || pop)
+  assert property (stored |-> (order_count < (SLOT_W + 1)'(SLOTS)) || pop)
   else $error("push into a full order queue");
 
   a_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) head_avail == (order_count != '0))
+  assert property (head_avail == (order_count != '0))
   else $error("pick avail disagrees with the queue");
 
   // accept decisions
   a_slots_match :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid == model_valid)
+  assert property (slot_valid == model_valid)
   else $error("slot valid bits %h, expected %h", slot_valid, model_valid);
 
   a_refuse_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      refused == (accept && model_busy && !accept_replace))
+  assert property (refused == (accept && model_busy && !accept_replace))
   else $error("refuse decision wrong for slot %0d", accept_slot);
 
   a_replace_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      replaced == (accept && model_busy && accept_replace))
+  assert property (replaced == (accept && model_busy && accept_replace))
   else $error("replace decision wrong for slot %0d", accept_slot);
 
   a_accept_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> (accept_dllp != '0) && !(accept_ofc && accept_dllp[MARKER_BIT]))
+  assert property (accept |-> (accept_dllp != '0) && !(accept_ofc && accept_dllp[MARKER_BIT]))
   else $error("all-zero DLLP or marker-like Optimized_Update_FC accepted");
 
   // pick port
   a_pick_latest :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop |-> model_valid[head_slot] && (head_dllp == model_dllp[head_slot]) &&
+  assert property (pop |-> model_valid[head_slot] && (head_dllp == model_dllp[head_slot]) &&
           (head_ofc == model_ofc[head_slot]))
   else $error("slot %0d picked %h, last accepted %h", head_slot, head_dllp, model_dllp[head_slot]);
 
   a_pick_not_older :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop |-> model_gen[head_slot] != sent_gen[head_slot])
+  assert property (pop |-> model_gen[head_slot] != sent_gen[head_slot])
   else $error("slot %0d sent a value it had already sent", head_slot);
 
   a_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !head_avail |-> (head_dllp == '0) && !head_ofc)
+  assert property (!head_avail |-> (head_dllp == '0) && !head_ofc)
   else $error("pick port not zero while empty");
 
   // refresh request
   a_nio_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      nio_req && !pop && !flush && (refresh != '0) |=> nio_req)
+  assert property (nio_req && !pop && !flush && (refresh != '0) |=> nio_req)
   else $error("nio request dropped before a DLLP was picked");
 
   a_nio_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) !nio_req ##1 nio_req |-> $past(
+  assert property (!nio_req ##1 nio_req |-> $past(
       head_avail && !pop && (refresh != '0) && (head_age >= refresh)
   ))
   else $error("nio request raised before the head had waited REFRESH cycles");
 
   a_nio_off_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) refresh == '0 |=> !nio_req)
+  assert property (refresh == '0 |=> !nio_req)
   else $error("nio request high with REFRESH 0");
 
   c_nio_rise :
-  cover property (@(posedge clk) disable iff (!rst_n) !nio_req ##1 nio_req);
+  cover property (!nio_req ##1 nio_req);
 
 endmodule
 
