@@ -61,13 +61,15 @@ module ptm_dlp_rx_checker
   else $error("all-zero DLLP on pl_dllp");
 
   a_beats_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fdi_pl_dllp_valid && !last && !flush |=> fdi_pl_dllp_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fdi_pl_dllp_valid && !last && !flush |=> fdi_pl_dllp_valid)
   else $error("pl_dllp DLLP interrupted");
 
   a_ofc_constant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fdi_pl_dllp_valid && !last && !flush |=> fdi_pl_dllp_ofc == prev_ofc)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fdi_pl_dllp_valid && !last && !flush |=> fdi_pl_dllp_ofc == prev_ofc)
   else $error("pl_dllp_ofc changed inside a DLLP");
 
   // One DLP arrives at most every two cycles and the serializer drains one DLLP in two, so a
@@ -84,8 +86,9 @@ module ptm_dlp_rx_checker
   else $error("flit marked for delivery not started on pl_data");
 
   a_flit_beat1_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fdi_pl_valid && !out_beat |=> fdi_pl_valid && out_beat)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fdi_pl_valid && !out_beat |=> fdi_pl_valid && out_beat)
   else $error("pl_data beat 0 not followed by beat 1");
 
   a_flit_beat1_after_beat0 :

@@ -53,8 +53,9 @@ module ptm_rdi_rx_checker
 
   // delivery to DLP receive
   beats_back_to_back :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_beat |=> out_valid &&
-      out_beat && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) out_valid && !out_beat |=> out_valid && out_beat && $stable(
       out_deliver
   ))
   else $error("rdi_rx: beat 1 did not follow beat 0");
@@ -97,7 +98,9 @@ module ptm_rdi_rx_checker
   else $error("rdi_rx: ack_seq is not expected - 1");
 
   expected_steps_on_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) !flush |=> expected == $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !flush |=> expected == $past(
       expected
   ) + SEQ_W'($past(
       accept
@@ -117,11 +120,15 @@ module ptm_rdi_rx_checker
   else $error("rdi_rx: accepted flit not counted");
 
   ack_owed_set :
-  assert property (@(posedge clk) disable iff (!rst_n) (accept || duplicate) && !flush |=> ack_owed)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) (accept || duplicate) && !flush |=> ack_owed)
   else $error("rdi_rx: ack not owed after an accepted or duplicate flit");
 
   ack_owed_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ack_owed && !ack_sent && !flush |=> ack_owed)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) ack_owed && !ack_sent && !flush |=> ack_owed)
   else $error("rdi_rx: ack_owed dropped without ack_sent");
 
   // Nak episodes

@@ -118,14 +118,15 @@ module ptm_retry_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> state == LINK_ACTIVE);
 
   issue_gives_beat0 :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |=> valid && !beat);
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) issue |=> valid && !beat);
 
   no_issue_mid_flit :
   assert property (@(posedge clk) disable iff (!rst_n) valid && !beat |-> !issue);
 
   beat1_follows_beat0 :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !beat && state != LINK_RESET |=>
-      valid && beat);
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) valid && !beat && state != LINK_RESET |=> valid && beat);
 
   beat1_after_beat0 :
   assert property (@(posedge clk) disable iff (!rst_n) valid && beat |-> $past(valid && !beat));
