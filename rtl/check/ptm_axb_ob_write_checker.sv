@@ -70,29 +70,32 @@ module ptm_axb_ob_write_checker
   localparam int OUT_W = $clog2(B_QUEUE_DEPTH) + 1;
   localparam int PTR_W = $clog2(B_QUEUE_DEPTH);
 
+  // Checks follow the sampled reset, because a testbench may drive rst_n at the clock edge and
+  // the current value would turn them on at the edge that samples rst_n low.
+  default clocking @(posedge clk);
+  endclocking
+  // verilog_format: off
+  default disable iff (!$sampled(rst_n));
+  // verilog_format: on
+
   // reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !s_axi_awready && !s_axi_wready && !s_axi_bvalid
+  assert property (disable iff (1'b0) !rst_n |=> !s_axi_awready && !s_axi_wready && !s_axi_bvalid
       && !tlp_valid);
 
   // AXI handshakes; the master's side is checked too, since the unit relies on it
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid
-      && $stable(
+  assert property (s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid && $stable(
       {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
   ));
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid
-      && $stable(
+  assert property (s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid && $stable(
       {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
   ));
 
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+  assert property (s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
       {s_axi_bid, s_axi_bresp}
   ));
 
@@ -123,14 +126,13 @@ module ptm_axb_ob_write_checker
   end
 
   a_b_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_bvalid |-> open_bursts != '0);
+  assert property (s_axi_bvalid |-> open_bursts != '0);
 
   a_b_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axi_bvalid |-> s_axi_bid == accepted_id[answer_ptr]);
+  assert property (s_axi_bvalid |-> s_axi_bid == accepted_id[answer_ptr]);
 
   a_b_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) open_bursts <= OUT_W'(B_QUEUE_DEPTH));
+  assert property (open_bursts <= OUT_W'(B_QUEUE_DEPTH));
 
   // W beats taken ahead of their AW, at most one less than the W queue holds
   localparam int MAX_BURST_BEATS = 256;
@@ -148,60 +150,52 @@ module ptm_axb_ob_write_checker
   end
 
   a_w_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) w_ahead < $signed(AHEAD_W'(W_QUEUE_DEPTH)));
+  assert property (w_ahead < $signed(AHEAD_W'(W_QUEUE_DEPTH)));
 
   // queues
   a_burst_push :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_push |-> !burst_full);
+  assert property (burst_push |-> !burst_full);
   a_burst_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_pop |-> !burst_empty);
+  assert property (burst_pop |-> !burst_empty);
   a_w_push :
-  assert property (@(posedge clk) disable iff (!rst_n) w_push |-> !w_full);
+  assert property (w_push |-> !w_full);
   a_w_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) w_pop |-> !w_empty);
+  assert property (w_pop |-> !w_empty);
   a_b_push :
-  assert property (@(posedge clk) disable iff (!rst_n) b_push |-> !b_full);
+  assert property (b_push |-> !b_full);
   a_b_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) b_pop |-> !b_empty);
+  assert property (b_pop |-> !b_empty);
   a_header_push :
-  assert property (@(posedge clk) disable iff (!rst_n) header_push |-> !header_full);
+  assert property (header_push |-> !header_full);
   a_header_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) header_pop |-> !header_empty);
+  assert property (header_pop |-> !header_empty);
   a_line_push :
-  assert property (@(posedge clk) disable iff (!rst_n) line_push |-> !line_queue_full);
+  assert property (line_push |-> !line_queue_full);
   a_line_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) line_queue_pop |-> !line_queue_empty);
+  assert property (line_queue_pop |-> !line_queue_empty);
 
   // every line written is freed once: the count never leaves 0 .. OB_POSTED_LINES
   a_line_room :
-  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> lines_used < ($clog2(
-      OB_POSTED_LINES
-  ) + 1)'(OB_POSTED_LINES));
+  assert property (line_write |-> lines_used < ($clog2(OB_POSTED_LINES) + 1)'(OB_POSTED_LINES));
   a_line_freed_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      line_free |-> lines_used != '0 || line_write);
+  assert property (line_free |-> lines_used != '0 || line_write);
   a_lines_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) lines_used <= ($clog2(
-      OB_POSTED_LINES
-  ) + 1)'(OB_POSTED_LINES));
+  assert property (lines_used <= ($clog2(OB_POSTED_LINES) + 1)'(OB_POSTED_LINES));
 
   // the pack stage holds a partial line only for an open TLP
   a_held_line :
-  assert property (@(posedge clk) disable iff (!rst_n) line_held |-> tlp_open);
+  assert property (line_held |-> tlp_open);
 
   // P source: the sop beat is held until taken, except that a link drop withdraws it
   a_sop_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tlp_valid && tlp_sop && !tlp_ready && !link_drop |=> tlp_valid && tlp_sop
+  assert property (tlp_valid && tlp_sop && !tlp_ready && !link_drop |=> tlp_valid && tlp_sop
       && $stable(
       {tlp_hdr, tlp_data, tlp_dcredits, tlp_eop}
   ));
 
   // further beats of a started TLP are never withdrawn
   a_beat_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tlp_valid && !tlp_sop && !tlp_ready |=> tlp_valid && !tlp_sop
-      && $stable(
+  assert property (tlp_valid && !tlp_sop && !tlp_ready |=> tlp_valid && !tlp_sop && $stable(
       {tlp_data, tlp_eop}
   ));
 
@@ -223,25 +217,21 @@ module ptm_axb_ob_write_checker
   end
 
   a_sop_between :
-  assert property (@(posedge clk) disable iff (!rst_n) tlp_valid |-> tlp_sop == !in_tlp);
+  assert property (tlp_valid |-> tlp_sop == !in_tlp);
 
   a_eop_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tlp_valid |-> tlp_eop == ((tlp_sop ? sop_beats : beats_left) == 6'd1));
+  assert property (tlp_valid |-> tlp_eop == ((tlp_sop ? sop_beats : beats_left) == 6'd1));
 
   a_dcredits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tlp_valid && tlp_sop |-> tlp_dcredits == data_credits(
-      hdr_length(tlp_hdr)
-  ));
+  assert property (tlp_valid && tlp_sop |-> tlp_dcredits == data_credits(hdr_length(tlp_hdr)));
 
   // bursts marked at a link drop are queued ones
   a_burst_doom :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_doom <= burst_level);
+  assert property (burst_doom <= burst_level);
 
   // p_queued moves by one TLP at a time outside a link drop
   a_p_queued_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !link_drop |=> p_queued == $past(
+  assert property (!link_drop |=> p_queued == $past(
       p_queued
   ) || p_queued == $past(
       p_queued
