@@ -103,8 +103,8 @@ register map, and ``ptm_crc_pkg`` with the CRC column tables written by
        with ``deliver`` set when it was accepted in sequence.
    * - ``ptm_ctrl_if``
      - ctrl, every unit
-     - Link state, active mode, timer settings and the 32 classification
-       rows.
+     - Link state and the state it takes at the next edge, active mode,
+       timer settings and the 32 classification rows.
    * - ``ptm_event_if``
      - every unit, ctrl
      - One event record per unit (``ptm_*_ev_t``), registered in the unit,
@@ -313,7 +313,11 @@ output register:
 
 #. When beat 0 of a flit without ``dlp_fixed`` loads, ``pick`` is asserted if
    a slot waits, and the slot is emptied in that cycle. Beat 0 gets the DLP
-   flag when the picked entry is an Optimized_Update_FC.
+   flag when the picked entry is an Optimized_Update_FC. A beat 0 that loads
+   at the edge the link leaves Active is never driven, so it does not pick
+   and the flit picks when it loads again after the Retrain. We tell that
+   edge from ``ctrl.state_next``, which ``ptm_ctrl`` derives from the
+   ``rdi_pl_state_sts`` of the same cycle.
 #. When beat 1 loads, its DLP bytes get the picked value (zero when nothing
    waited), and the CRC gets the XOR of ``CRC_B1_COL[B1_DLP_LSB + i]`` for
    every set DLP bit i and ``CRC_B0_COL[HDR_DLP_FLAG_BIT]`` if the flag is

@@ -412,6 +412,7 @@ module ptm_ctrl
 
   assign rdi_lp_state_req = link_request;
   assign ctrl.state = link_state;
+  assign ctrl.state_next = link_state_next;
   assign ctrl.mode_lo = mode_lo;
 
   // read mux

@@ -155,6 +155,7 @@ module ptm_rdi_tx
   logic                 beat_sent;
   logic                 flit_sent;
   logic                 load;
+  logic                 commit;
   logic                 head_picked_q;
   logic                 reuse_pick;
   logic                 fresh_pick;
@@ -169,9 +170,13 @@ module ptm_rdi_tx
   assign flit_sent = beat_sent && out_beat_q;
   assign load = active && beat_ready && (!out_valid_q || beat_sent);
 
+  // A beat 0 loaded at the edge the link leaves Active is never driven, because rdi_lp_valid
+  // drops with the state. That load must not pick, and the flit picks when it loads again.
+  assign commit = load && !head_beat && ctrl.state_next == LINK_ACTIVE;
+
   // A flit rewound by Retrain keeps what it picked the first time.
   assign reuse_pick = head_picked_q && !flit_sent;
-  assign fresh_pick = load && !head_beat && !head_fixed && !reuse_pick;
+  assign fresh_pick = commit && !head_fixed && !reuse_pick;
   assign pick.pick = fresh_pick && pick.avail;
   assign flag_now = reuse_pick ? pick_flag_q : pick.avail && pick.ofc;
 
@@ -203,7 +208,7 @@ module ptm_rdi_tx
 
       if (load) out_beat_q <= head_beat;
 
-      if (load && !head_beat) head_picked_q <= 1'b1;
+      if (commit) head_picked_q <= 1'b1;
       else if (flit_sent) head_picked_q <= 1'b0;
 
       if (fresh_pick) begin
