@@ -20,7 +20,8 @@ module ptm_rdi_tx_checker
     input logic                   fifo_write,
     input logic                   load,
     input logic                   head_beat,
-    input logic                   out_beat
+    input logic                   out_beat,
+    input logic                   head_picked
 );
 
   localparam int FIFO_BEATS = 8;
@@ -33,6 +34,7 @@ module ptm_rdi_tx_checker
   logic              in_expect_q;
   logic              wire_expect_q;
   logic [BEAT_W-1:0] wire_beat0_q;
+  logic              head_driven_q;
 
   assign flush     = state == LINK_RESET;
   assign active    = state == LINK_ACTIVE;
@@ -58,6 +60,17 @@ module ptm_rdi_tx_checker
 
   always_ff @(posedge clk) begin
     if (beat_sent && !out_beat) wire_beat0_q <= rdi_lp_data;
+  end
+
+  // head flit's beat 0 shown on RDI, taken or not, until its beat 1 leaves
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      head_driven_q <= 1'b0;
+    end else if (beat_sent && out_beat) begin
+      head_driven_q <= 1'b0;
+    end else if (rdi_lp_valid && !out_beat) begin
+      head_driven_q <= 1'b1;
+    end
   end
 
   // credits
@@ -113,6 +126,11 @@ module ptm_rdi_tx_checker
   pick_only_on_beat0_load :
   assert property (@(posedge clk) disable iff (!rst_n) pick |-> load && !head_beat)
   else $error("rdi_tx: pick outside a beat 0 load");
+
+  picked_flit_driven :
+  assert property (@(posedge clk) disable iff (!rst_n) head_picked |->
+      head_driven_q || rdi_lp_valid && !out_beat)
+  else $error("rdi_tx: flit keeps a DLP pick but its beat 0 was never driven");
 
   // RDI handshake
   valid_only_active :
@@ -173,5 +191,6 @@ bind ptm_rdi_tx ptm_rdi_tx_checker u_rdi_tx_checker (
     .fifo_write  (fifo_write),
     .load        (load),
     .head_beat   (head_beat),
-    .out_beat    (out_beat_q)
+    .out_beat    (out_beat_q),
+    .head_picked (head_picked_q)
 );
