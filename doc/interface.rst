@@ -678,8 +678,11 @@ DLP insertion and the commit point
 
 The DLP of a flit is chosen at the clock edge that loads its beat 0 into the
 RDI output register, that is, the edge after which beat 0 is first driven on
-``rdi_lp_data``. At that edge the flit takes the head of the order queue and
-the slot is emptied. This pick is the commit point. If no slot is waiting,
+``rdi_lp_data`` with ``rdi_lp_valid`` high. At that edge the flit takes the
+head of the order queue and the slot is emptied. This pick is the commit
+point. A beat 0 loaded at the edge at which the link state leaves Active is
+not driven then, so that edge is no commit point, and the flit picks when it
+is loaded again after the Retrain. If no slot is waiting,
 the flit carries a NOP DLLP (all zero). A flit carrying an
 Optimized_Update_FC has the DLP flag set. A standard-mode Flit_Marker flit
 takes nothing. A flit that is rewound by Retrain keeps the DLP it took and is
