@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Gate-level runs of the synthesized netlists from X: per block, the reset check and one test
-# usage: run.sh [adapter] [arb]
+# usage: run.sh [adapter] [arb] [axb]
 set -uo pipefail
 
 : "${SIM_RUN:?SIM_RUN is not set; run through make}"
@@ -10,7 +10,7 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 models=("$cells"/asap7sc7p5t_*_RVT_*.v "$cells/empty.v")
 [ -f "${models[0]}" ] || { echo "FAIL gls: no cell models in $cells"; exit 1; }
 blocks=("$@")
-[ "${#blocks[@]}" -gt 0 ] || blocks=(adapter arb)
+[ "${#blocks[@]}" -gt 0 ] || blocks=(adapter arb axb)
 
 passed=0
 failed=0
@@ -47,6 +47,14 @@ for block in "${blocks[@]}"; do
         --top ptm_arb_gls_reset_tb --seed 1
       run arb_smoke "$netlist" "$build/arb/gls" dv/gls/gls_arb.f --define PTM_NETLIST -f dv/arb/tb.f \
         --lib "$REF_LIB" --top ptm_arb_tb --seed 1 +TEST=arb_smoke +SEED=1
+      ;;
+    axb)
+      netlist=$build/axb/synth/ptm_axi_bridge.v
+      echo "The bridge's bound checkers (rtl/ptm_axb_checkers.f) are left out: they bind into units that the flat netlist lacks."
+      run axb_reset "$netlist" "$build/axb/gls" dv/gls/gls_axb.f dv/gls/ptm_axb_gls_reset_tb.sv \
+        --top ptm_axb_gls_reset_tb --seed 1
+      run axb_smoke "$netlist" "$build/axb/gls" dv/gls/gls_axb.f --define PTM_NETLIST -f dv/axb/tb.f \
+        --lib "$REF_LIB" --top ptm_axb_tb --seed 1 +TEST=axb_smoke +SEED=1
       ;;
     *)
       echo "FAIL gls: no block named $block"
