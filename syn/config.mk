@@ -19,9 +19,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # still finds room in the rows (make pnr reports the figure).
 export CORE_UTILIZATION = 70
 
-# Hold repair aims 5 ps past zero, because the wires after detailed routing take back a
-# little: a run without it missed hold at BC by 1.5 ps on a register to a macro input.
-export HOLD_SLACK_MARGIN = 5
+# Hold repair aims 15 ps past zero, because the wires after detailed routing take back a few
+# picoseconds, and the register-to-macro paths have least to give: the macro's one view
+# holds its inputs for a fixed 50 ps at BC as well.
+export HOLD_SLACK_MARGIN = 15
 
 # The ports are timed from the tree once it is built (port_delays.tcl). The flow's repair
 # after the tree runs ahead of that hook and would pad every input against an ideal
