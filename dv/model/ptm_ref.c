@@ -15,10 +15,6 @@
 /* Edges from the start edge of a flit to its commit point on an unloaded transmit path */
 #define PTM_REF_START_TO_COMMIT 3
 
-/* The RDI-to-FDI latency limit, plus the cycle the link state takes to show. A flit whose beat 1
-   came this close before the link state entered Reset may be flushed before it is judged. */
-#define PTM_REF_RX_FLUSH_REACH 7
-
 typedef struct {
   uint8_t bytes[PTM_REF_FLIT_BYTES];
   int dlp_fixed;
@@ -33,6 +29,10 @@ typedef struct {
   int64_t wire_new;
   int64_t wire_last;
   int64_t delivered;
+  int64_t *accept_beat1;
+  int64_t accepted;
+  int64_t accept_capacity;
+  int cut;
 } ptm_ref_session_t;
 
 typedef struct {
@@ -170,6 +170,34 @@ typedef struct {
   ptm_ref_events_t events[PTM_REF_RX_NUM];
 } ptm_ref_rx_t;
 
+/* A flit taken on RDI whose decision edge has not passed. If fdi_pl_state_sts shows Reset first,
+   the flit must leave no trace, so we keep the receive state from just before it and the calls
+   made since, and make them again without it. */
+#define PTM_REF_RX_CALLS 32
+
+enum { RX_CALL_STATE, RX_CALL_NAK_FLIT, RX_CALL_NAK_RETRY, RX_CALL_CLEAR, RX_CALL_SETTLE };
+
+typedef struct {
+  int kind;
+  int64_t cycle;
+  int first;
+  int second;
+} ptm_ref_rx_call_t;
+
+typedef struct {
+  int64_t beat1;
+  int decision;
+  ptm_ref_rx_t rx;
+  int64_t log_first;
+  int64_t log_end;
+  int dllp_slot;
+  int64_t dllp_entry;
+  int dllp_arrived;
+  int dllp_session;
+  ptm_ref_rx_call_t calls[PTM_REF_RX_CALLS];
+  int call_count;
+} ptm_ref_undecided_t;
+
 struct ptm_ref {
   char name[32];
   uint32_t rows[PTM_REF_ROWS];
@@ -188,6 +216,7 @@ struct ptm_ref {
   int64_t start_capacity;
 
   ptm_ref_rx_t rx;
+  ptm_ref_undecided_t undecided;
   ptm_ref_store_t store;
 
   /* The handle of the other direction. Adapter X sends through handle X and receives through the
@@ -207,7 +236,7 @@ struct ptm_ref {
 
 static void log_add(ptm_ref_t *adapter_rx, int error_class, int seq, int seq_span, int ref,
                     int ref_span, int rx_run, int64_t cause, int64_t earliest, int64_t latest);
-static void log_link_reset(ptm_ref_t *ref, int64_t cycle);
+static void log_link_reset(ptm_ref_t *ref);
 static void log_expected(ptm_ref_t *ref, int64_t edge, int expected);
 static void log_ack(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle);
 static void log_dlp(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle);
@@ -407,11 +436,18 @@ void ptm_ref_tx_link_up(void *handle, int id) {
   if (link->mode_lo < 0) link->mode_lo = ref->mode_pending;
 }
 
-void ptm_ref_rx_link_up(void *handle, int id) {
+/* Every flit accepted in the session that ended must have been delivered, unless rst_n cut it. */
+int ptm_ref_rx_link_up(void *handle, int id) {
   ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_session_t *last = session(ref, ref->rx_session);
+  int result = 0;
+  if (last && !last->cut && last->delivered != last->accepted)
+    result = fail(ref, "link session %d accepted %lld flits and delivered %lld on FDI",
+                  ref->rx_session, (long long)last->accepted, (long long)last->delivered);
   ptm_ref_session_t *link = session(ref, id);
   ref->rx_session = id;
   if (link->mode_lo < 0) link->mode_lo = ref->mode_pending;
+  return result;
 }
 
 /* transmit side */
@@ -786,6 +822,13 @@ int ptm_ref_arrived(void *handle, const ptm_ref_word_t *words) {
   int64_t j = find_entry(ref, dlp, flag, &slot);
   if (j >= 0) {
     ptm_ref_entry_t *entry = &ref->slots[slot].entries[j];
+    ptm_ref_undecided_t *flit = &ref->undecided;
+    if (flit->beat1 >= 0 && flit->dllp_slot < 0) {
+      flit->dllp_slot = slot;
+      flit->dllp_entry = j;
+      flit->dllp_arrived = entry->arrived;
+      flit->dllp_session = entry->rx_session;
+    }
     if (!entry->arrived) ref->stats[PTM_REF_STAT_DLLP_ARRIVED]++;
     entry->arrived = 1;
     entry->rx_session = ref->rx_session;
@@ -817,6 +860,9 @@ int ptm_ref_rx_flit(void *handle, const ptm_ref_word_t *words, ptm_ref_word_t *o
 
   if (!link) return fail(ref, "flit delivered on FDI before the first link-up");
   int64_t i = link->delivered;
+  if (i >= link->accepted)
+    return fail(ref, "flit %lld delivered on FDI, but only %lld were accepted in this link session",
+                (long long)i, (long long)link->accepted);
   if (i >= link->count)
     return fail(ref, "flit delivered on FDI but only %lld were sent in this link session",
                 (long long)link->count);
@@ -976,7 +1022,11 @@ static int64_t rx_between(const ptm_ref_events_t *log, int64_t first, int64_t la
 }
 
 void ptm_ref_rx_reset(void *handle, int64_t cycle) {
-  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_rx_t *rx = &ref->rx;
+  ptm_ref_session_t *link = session(ref, ref->rx_session);
+  if (link) link->cut = 1;
+  ref->undecided.beat1 = -1;
   for (int i = 0; i < PTM_REF_RX_NUM; i++) {
     rx->events[i].count = 0;
     rx->events[i].cleared = cycle;
@@ -993,10 +1043,9 @@ void ptm_ref_rx_reset(void *handle, int64_t cycle) {
   rx->nak_withdrawn = 0;
   rx->nak_allowance = 0;
   rx->nak_last_event = cycle;
-  ptm_ref_t *ref = (ptm_ref_t *)handle;
   ref->log.count = 0;
   ref->log.written = cycle;
-  log_link_reset(ref, cycle);
+  log_link_reset(ref);
 }
 
 /* Nak requests and retries. A request made at an edge from request_first to request_last is
@@ -1051,39 +1100,113 @@ static void rx_schedule(ptm_ref_rx_t *rx, int64_t cycle) {
   rx->request_last = cycle + 2;
 }
 
-void ptm_ref_rx_state(void *handle, int state, int64_t cycle) {
-  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
-  if (state == PTM_LINK_ERROR) state = PTM_LINK_RESET;
+static void rx_state(ptm_ref_t *ref, int state, int64_t cycle) {
+  ptm_ref_rx_t *rx = &ref->rx;
   if (state == rx->state) return;
   rx_settle(rx, cycle);
   if (rx->state == PTM_LINK_ACTIVE) rx_close(rx, cycle);
 
-  /* Reset flushes the output buffer, so a Nak flit already started never leaves. The decisions on
-     flits still in the receive pipeline may be lost with them. */
+  /* Reset flushes the output buffer, so a Nak flit already started never leaves. */
   if (state == PTM_LINK_RESET) {
-    for (int i = 0; i < PTM_REF_RX_NUM; i++) {
-      ptm_ref_events_t *log = &rx->events[i];
-      for (int64_t j = log->count - 1;
-           j >= 0 && log->items[j].cycle > cycle - PTM_REF_RX_FLUSH_REACH - 1; j--)
-        log->items[j].open = 1;
-    }
     rx->nak_withdrawn += rx->nak_shown + rx->closing;
     rx->nak_shown = 0;
     rx->closing = 0;
     rx->expected = 0;
-    log_link_reset((ptm_ref_t *)handle, cycle);
+    log_link_reset(ref);
   }
   rx->state = state;
 }
 
-int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle) {
-  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
-  uint8_t bytes[PTM_REF_FLIT_BYTES];
-  unpack(words, bytes);
+/* undecided flit */
 
+static void rx_note(ptm_ref_t *ref, int kind, int64_t cycle, int first, int second) {
+  ptm_ref_undecided_t *flit = &ref->undecided;
+  if (flit->beat1 < 0) return;
+  if (kind == RX_CALL_SETTLE && flit->call_count > 0 &&
+      flit->calls[flit->call_count - 1].kind == RX_CALL_SETTLE) {
+    ptm_ref_rx_call_t *last = &flit->calls[flit->call_count - 1];
+    if (cycle > last->cycle) last->cycle = cycle;
+    return;
+  }
+  if (flit->call_count == PTM_REF_RX_CALLS) {
+    fprintf(stderr, "ptm_ref: %s: more than %d calls before the decision edge of a flit\n",
+            ref->name, PTM_REF_RX_CALLS);
+    exit(2);
+  }
+  ptm_ref_rx_call_t *call = &flit->calls[flit->call_count++];
+  call->kind = kind;
+  call->cycle = cycle;
+  call->first = first;
+  call->second = second;
+}
+
+/* The link state has not shown Reset up to this edge. */
+static void rx_decided(ptm_ref_t *ref, int64_t edge) {
+  if (ref->undecided.beat1 >= 0 && edge >= ref->undecided.beat1 + 2) ref->undecided.beat1 = -1;
+}
+
+static void rx_nak_flit(ptm_ref_t *ref, int done, int64_t cycle, int unloaded);
+static void rx_clear(ptm_ref_t *ref, int counter, int64_t cycle);
+
+/* fdi_pl_state_sts shows Reset in the cycle that ends at this edge. A flit whose beat 1 was
+   sampled at one of the two edges before is dropped with no count and no effect. */
+static void rx_take_back(ptm_ref_t *ref, int64_t edge) {
+  ptm_ref_undecided_t *flit = &ref->undecided;
+  ptm_ref_rx_t *rx = &ref->rx;
+  ptm_ref_log_t *log = &ref->log;
+  ptm_ref_events_t now[PTM_REF_RX_NUM];
+  if (flit->beat1 < edge - 2) {
+    flit->beat1 = -1;
+    return;
+  }
+  flit->beat1 = -1;
+
+  /* receive state and counts from before the flit, then the calls made since */
+  memcpy(now, rx->events, sizeof now);
+  *rx = flit->rx;
+  for (int i = 0; i < PTM_REF_RX_NUM; i++) {
+    rx->events[i].items = now[i].items;
+    rx->events[i].capacity = now[i].capacity;
+  }
+  for (int i = 0; i < flit->call_count; i++) {
+    const ptm_ref_rx_call_t *call = &flit->calls[i];
+    switch (call->kind) {
+      case RX_CALL_STATE: rx_state(ref, call->first, call->cycle); break;
+      case RX_CALL_NAK_FLIT: rx_nak_flit(ref, call->first, call->cycle, call->second); break;
+      case RX_CALL_NAK_RETRY: rx->nak_period = call->first; break;
+      case RX_CALL_CLEAR: rx_clear(ref, call->first, call->cycle); break;
+      default: rx_settle(rx, call->cycle); break;
+    }
+  }
+
+  /* its log entries, its DLLP and its place among the flits to deliver */
+  memmove(log->entries + flit->log_first, log->entries + flit->log_end,
+          (size_t)(log->count - flit->log_end) * sizeof *log->entries);
+  log->count -= flit->log_end - flit->log_first;
+  if (flit->dllp_slot >= 0) {
+    ptm_ref_entry_t *entry = &ref->slots[flit->dllp_slot].entries[flit->dllp_entry];
+    if (!flit->dllp_arrived && entry->arrived) ref->stats[PTM_REF_STAT_DLLP_ARRIVED]--;
+    entry->arrived = flit->dllp_arrived;
+    entry->rx_session = flit->dllp_session;
+  }
+  ptm_ref_session_t *link = session(ref, ref->rx_session);
+  if (flit->decision == PTM_REF_RX_ACCEPT && link) link->accepted--;
+}
+
+void ptm_ref_rx_state(void *handle, int state, int64_t cycle) {
   ptm_ref_t *ref = (ptm_ref_t *)handle;
+  if (state == PTM_LINK_ERROR) state = PTM_LINK_RESET;
+  if (state == PTM_LINK_RESET)
+    rx_take_back(ref, cycle);
+  else
+    rx_decided(ref, cycle);
+  if (state != ref->rx.state) rx_note(ref, RX_CALL_STATE, cycle, state, 0);
+  rx_state(ref, state, cycle);
+}
+
+static int rx_decide(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle) {
+  ptm_ref_rx_t *rx = &ref->rx;
   int64_t decision = cycle + 2;
-  rx_settle(rx, cycle);
 
   if (!crc_ok(bytes)) {
     rx_count(rx, PTM_REF_RX_CRC_BAD, cycle);
@@ -1148,10 +1271,35 @@ int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle)
   return PTM_REF_RX_KIND_RSVD;
 }
 
+int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_undecided_t *flit = &ref->undecided;
+  ptm_ref_session_t *link = session(ref, ref->rx_session);
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  unpack(words, bytes);
+  rx_decided(ref, cycle);
+  rx_settle(&ref->rx, cycle);
+
+  flit->beat1 = cycle;
+  flit->rx = ref->rx;
+  flit->log_first = ref->log.count;
+  flit->dllp_slot = -1;
+  flit->call_count = 0;
+  flit->decision = rx_decide(ref, bytes, cycle);
+  flit->log_end = ref->log.count;
+
+  if (flit->decision == PTM_REF_RX_ACCEPT && link) {
+    link->accept_beat1 = (int64_t *)grow(link->accept_beat1, &link->accept_capacity,
+                                         link->accepted + 1, sizeof *link->accept_beat1);
+    link->accept_beat1[link->accepted++] = cycle;
+  }
+  return flit->decision;
+}
+
 /* A Nak flit of the far adapter shows on its RDI output (done 0) or leaves it (done 1). Beat 0
    first shows in the cycle after its commit point. */
-void ptm_ref_rx_nak_flit(void *handle, int done, int64_t cycle, int unloaded) {
-  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+static void rx_nak_flit(ptm_ref_t *ref, int done, int64_t cycle, int unloaded) {
+  ptm_ref_rx_t *rx = &ref->rx;
   int64_t start_last = cycle - 1 - PTM_REF_START_TO_COMMIT;
   int64_t start_first;
   if (cycle > rx->nak_last_event) rx->nak_last_event = cycle;
@@ -1198,12 +1346,18 @@ void ptm_ref_rx_nak_flit(void *handle, int done, int64_t cycle, int unloaded) {
   }
 }
 
+void ptm_ref_rx_nak_flit(void *handle, int done, int64_t cycle, int unloaded) {
+  rx_note((ptm_ref_t *)handle, RX_CALL_NAK_FLIT, cycle, done, unloaded);
+  rx_nak_flit((ptm_ref_t *)handle, done, cycle, unloaded);
+}
+
 void ptm_ref_rx_nak_retry(void *handle, int period) {
+  rx_note((ptm_ref_t *)handle, RX_CALL_NAK_RETRY, 0, period, 0);
   ((ptm_ref_t *)handle)->rx.nak_period = period;
 }
 
-void ptm_ref_rx_clear(void *handle, int counter, int64_t cycle) {
-  ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
+static void rx_clear(ptm_ref_t *ref, int counter, int64_t cycle) {
+  ptm_ref_rx_t *rx = &ref->rx;
   for (int i = 0; i < PTM_REF_RX_NUM; i++) {
     if (rx_counters[i] != counter) continue;
     rx->events[i].cleared = cycle;
@@ -1215,12 +1369,18 @@ void ptm_ref_rx_clear(void *handle, int counter, int64_t cycle) {
   }
 }
 
+void ptm_ref_rx_clear(void *handle, int counter, int64_t cycle) {
+  rx_note((ptm_ref_t *)handle, RX_CALL_CLEAR, cycle, counter, 0);
+  rx_clear((ptm_ref_t *)handle, counter, cycle);
+}
+
 /* Bounds on a counter read with its setup phase at read_cycle (bound 0 and 1). Events within the
    counter lag of the read or of the last clear may or may not show, and so may open ones. Bound 2
    gives the events within the lag of the read. */
 int64_t ptm_ref_rx_expected(void *handle, int which, int64_t read_cycle, int bound) {
   ptm_ref_rx_t *rx = &((ptm_ref_t *)handle)->rx;
   if (which < 0 || which >= PTM_REF_RX_NUM) return -1;
+  rx_note((ptm_ref_t *)handle, RX_CALL_SETTLE, read_cycle, 0, 0);
   rx_settle(rx, read_cycle);
   const ptm_ref_events_t *log = &rx->events[which];
   if (bound == 2) return rx_between(log, read_cycle - PTM_REF_COUNT_LAG + 1, read_cycle, 1);
@@ -1267,18 +1427,9 @@ static void log_add(ptm_ref_t *adapter_rx, int error_class, int seq, int seq_spa
   entry->pending = 0;
 }
 
-static int log_received_class(int error_class) {
-  return error_class <= PTM_ERR_NAK_RETIRED || error_class == PTM_ERR_DLLP_RX_UNCLASSIFIED ||
-         error_class == PTM_ERR_DLP_FLAG_ZERO || error_class == PTM_ERR_LO_DLP_MARKER;
-}
-
-/* link state Reset: flits still in the receive pipeline may be dropped undecided */
-static void log_link_reset(ptm_ref_t *ref, int64_t cycle) {
+/* link state Reset or rst_n */
+static void log_link_reset(ptm_ref_t *ref) {
   ptm_ref_log_t *log = &ref->log;
-  for (int64_t i = log->count - 1; i >= 0 && log->entries[i].cause > cycle - 64; i--)
-    if (log_received_class(log->entries[i].error_class) &&
-        log->entries[i].cause > cycle - PTM_REF_RX_FLUSH_REACH - 1)
-      log->entries[i].optional = 1;
   log->acked = 0xFF;
   log->acked_unknown = 0;
   log->history_count = 0;
@@ -1523,6 +1674,11 @@ int64_t ptm_ref_stat(void *handle, int which) {
   if (which == PTM_REF_STAT_RX_NEXT) {
     ptm_ref_session_t *rx = session(ref, ref->rx_session);
     return rx ? rx->delivered : 0;
+  }
+  if (which == PTM_REF_STAT_RX_ACCEPTED || which == PTM_REF_STAT_RX_NEXT_BEAT1) {
+    ptm_ref_session_t *rx = session(ref, ref->rx_session);
+    if (which == PTM_REF_STAT_RX_ACCEPTED) return rx ? rx->accepted : 0;
+    return rx && rx->delivered < rx->accepted ? rx->accept_beat1[rx->delivered] : -1;
   }
   if (which == PTM_REF_STAT_REPLAYING) {
     ptm_ref_session_t *tx = session(ref, ref->tx_session);

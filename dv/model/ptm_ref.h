@@ -62,6 +62,8 @@ enum ptm_ref_stat_e {
   PTM_REF_STAT_PENDING,
   PTM_REF_STAT_REPLAYING,
   PTM_REF_STAT_RX_NEXT,
+  PTM_REF_STAT_RX_ACCEPTED,
+  PTM_REF_STAT_RX_NEXT_BEAT1,
   PTM_REF_STAT_NUM
 };
 
@@ -83,7 +85,7 @@ int ptm_ref_cnt(int n);
 uint32_t ptm_ref_dcls_row(int match, int mask, int slot, int replace);
 
 void ptm_ref_tx_link_up(void *ref, int session);
-void ptm_ref_rx_link_up(void *ref, int session);
+int ptm_ref_rx_link_up(void *ref, int session);
 
 int ptm_ref_tx_flit(void *ref, const ptm_ref_word_t *bytes, int marker);
 int ptm_ref_tx_dllp(void *ref, int slot, uint32_t dllp);

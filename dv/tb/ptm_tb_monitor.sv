@@ -72,7 +72,7 @@ module ptm_tb_monitor
 
   function automatic void link_up();
     ptm_ref_tx_link_up(model[SIDE], phy_session);
-    ptm_ref_rx_link_up(model[FAR], phy_session);
+    if (ptm_ref_rx_link_up(model[FAR], phy_session) < 0) tb_error(ptm_ref_message(model[FAR]));
     mode_active[SIDE] = mode_programmed[SIDE];
     for (int i = 0; i < 256; i++) arrival_valid[i] = 1'b0;
     start_valid = 1'b0;

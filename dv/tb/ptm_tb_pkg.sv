@@ -21,7 +21,7 @@ package ptm_tb_pkg;
   import "DPI-C" function int ptm_ref_classify(input chandle handle, input int byte0,
                                               input int ofc);
   import "DPI-C" function void ptm_ref_tx_link_up(input chandle handle, input int session);
-  import "DPI-C" function void ptm_ref_rx_link_up(input chandle handle, input int session);
+  import "DPI-C" function int ptm_ref_rx_link_up(input chandle handle, input int session);
   import "DPI-C" function int ptm_ref_tx_flit(input chandle handle, input flit_t bytes,
                                              input int marker);
   import "DPI-C" function int ptm_ref_tx_dllp(input chandle handle, input int slot,
@@ -101,6 +101,8 @@ package ptm_tb_pkg;
   localparam int STAT_PENDING = 12;
   localparam int STAT_REPLAYING = 13;
   localparam int STAT_RX_NEXT = 14;
+  localparam int STAT_RX_ACCEPTED = 15;
+  localparam int STAT_RX_NEXT_BEAT1 = 16;
   localparam int LATENCY_BINS = 8;
 
   // receive decisions, as numbered in ptm_ref.h
