@@ -219,6 +219,46 @@
                          phy_session));
   endtask
 
+  // flit deliveries at link Reset
+
+  bit watch_reset_start[2];
+  logic [1:0] start_state_previous[2] = '{LINK_RESET, LINK_RESET};
+  bit start_second[2];
+  longint reset_entry[2];
+  int reset_starts_decided[2];
+  int reset_starts_refused[2];
+
+  // A delivery may start in the first or second cycle that shows Reset or LinkError, and only for
+  // a flit decided before Reset, whose beat 1 was sampled at least three edges before the end of
+  // the first such cycle. The model gives the beat 1 edge of the next flit it expects on FDI.
+  always @(posedge clk) begin
+    for (int side = 0; side < 2; side++) begin
+      automatic bit in_reset = fdi_pl_state_sts[side] inside {LINK_RESET, LINK_ERROR};
+      automatic bit start = fdi_pl_valid[side] === 1'b1 && !start_second[side];
+      automatic longint beat1;
+      if (in_reset && !(start_state_previous[side] inside {LINK_RESET, LINK_ERROR}))
+        reset_entry[side] = cycle;
+      if (watch_reset_start[side] && rst_n[side] && in_reset && start) begin
+        beat1 = ptm_ref_stat(model[1-side], STAT_RX_NEXT_BEAT1);
+        if (cycle > reset_entry[side] + 1) begin
+          reset_starts_refused[side]++;
+          tb_error($sformatf("%s: a flit delivery started on fdi_pl_valid in Reset cycle %0d",
+                             side_name(side), cycle - reset_entry[side] + 1));
+        end else if (beat1 < 0 || beat1 > reset_entry[side] - 3) begin
+          reset_starts_refused[side]++;
+          tb_error($sformatf("%s: a flit delivery started on fdi_pl_valid in link state Reset %s",
+                             side_name(side), beat1 < 0 ? "with no accepted flit left" :
+                             $sformatf("for a flit with beat 1 at edge %0d, Reset from edge %0d",
+                                       beat1, reset_entry[side])));
+        end else begin
+          reset_starts_decided[side]++;
+        end
+      end
+      start_state_previous[side] = fdi_pl_state_sts[side];
+      start_second[side] = start;
+    end
+  end
+
   // short_reset
 
   int reset_side;
@@ -226,8 +266,6 @@
   bit short_reset_reported;
   bit short_reset_up;
   int short_reset_beats_ignored;
-  logic [1:0] short_reset_far_previous;
-  bit short_reset_far_beat1;
 
   always @(posedge clk) begin
     automatic int far = 1 - reset_side;
@@ -246,14 +284,7 @@
           tb_error($sformatf("%s delivered a flit before the new session", side_name(reset_side)));
         if (fdi_pl_state_sts[reset_side] === LINK_ACTIVE) short_reset_up = 1'b1;
       end
-
-      // a delivery already started in the last cycle of Active may finish
-      if (fdi_pl_valid[far] === 1'b1 && !short_reset_far_beat1 &&
-          fdi_pl_state_sts[far] === LINK_RESET && short_reset_far_previous === LINK_RESET)
-        tb_error($sformatf("%s started delivering a flit in link state Reset", side_name(far)));
     end
-    short_reset_far_previous = fdi_pl_state_sts[far];
-    short_reset_far_beat1 = fdi_pl_valid[far] === 1'b1 && !short_reset_far_beat1;
   end
 
   // One adapter is reset for fewer cycles than the physical layer takes to act on its Reset
@@ -283,6 +314,7 @@
     // outputs are checked from the cycle after the first edge that samples rst_n low
     @(negedge clk);
     short_reset_watch = 1'b1;
+    watch_reset_start[far] = 1'b1;
     repeat (width - 1) @(posedge clk);
     rst_n[side] <= 1'b1;
     @(posedge clk);
@@ -300,6 +332,7 @@
     if (short_reset_beats_ignored == 0) tb_error("no beat reached the reset side in the window");
     repeat (1500) @(posedge clk);
     short_reset_watch = 1'b0;
+    watch_reset_start[far] = 1'b0;
 
     stop_and_drain();
     if (phy_session != 2) tb_error($sformatf("%0d link sessions, expected two", phy_session));
@@ -997,32 +1030,24 @@
   // reset_delivery
 
   bit watch_reset_delivery;
-  bit fdi_second[2];
   bit dllp_second[2];
   logic [1:0] state_previous[2];
-  int reset_starts[2];
+  int reset_dllp_starts[2];
 
-  // A flit or DLLP may finish on FDI after the link state enters Reset, but none may start
-  // after a full cycle of Reset, when every unit is held flushed.
+  // A DLLP may finish on FDI after the link state enters Reset, but none may start after a full
+  // cycle of Reset, when the holds are flushed.
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
       automatic bit held_in_reset = rst_n[side] &&
           fdi_pl_state_sts[side] inside {LINK_RESET, LINK_ERROR} &&
           state_previous[side] inside {LINK_RESET, LINK_ERROR};
-      if (watch_reset_delivery && held_in_reset) begin
-        if (fdi_pl_valid[side] === 1'b1 && !fdi_second[side]) begin
-          reset_starts[side]++;
-          tb_error($sformatf("%s: a flit delivery started on fdi_pl_valid in link state Reset",
-                             side_name(side)));
-        end
-        if (fdi_pl_dllp_valid[side] === 1'b1 && !dllp_second[side]) begin
-          reset_starts[side]++;
-          tb_error($sformatf("%s: a DLLP started on fdi_pl_dllp in link state Reset",
-                             side_name(side)));
-        end
+      if (watch_reset_delivery && held_in_reset && fdi_pl_dllp_valid[side] === 1'b1 &&
+          !dllp_second[side]) begin
+        reset_dllp_starts[side]++;
+        tb_error($sformatf("%s: a DLLP started on fdi_pl_dllp in link state Reset",
+                           side_name(side)));
       end
       state_previous[side] = fdi_pl_state_sts[side];
-      fdi_second[side] = fdi_pl_valid[side] === 1'b1 && !fdi_second[side];
       dllp_second[side] = DLLP_W == 16 && fdi_pl_dllp_valid[side] === 1'b1 && !dllp_second[side];
     end
   end
@@ -1033,6 +1058,7 @@
     bring_up();
     send(-1, -1);
     watch_reset_delivery = 1'b1;
+    watch_reset_start = '{1'b1, 1'b1};
     for (int round = 0; round < 8; round++) begin
       int side = round % 2;
       repeat (300 + rng.below(300)) @(posedge clk);
@@ -1063,9 +1089,14 @@
     end
     repeat (500) @(posedge clk);
     watch_reset_delivery = 1'b0;
+    watch_reset_start = '{1'b0, 1'b0};
     stop_and_drain();
-    $display("deliveries started in link state Reset: A %0d, B %0d", reset_starts[SIDE_A],
-             reset_starts[SIDE_B]);
+    $display("deliveries started in Reset of flits decided before it: A %0d, B %0d",
+             reset_starts_decided[SIDE_A], reset_starts_decided[SIDE_B]);
+    $display("deliveries started in Reset against the rule: A %0d, B %0d",
+             reset_starts_refused[SIDE_A], reset_starts_refused[SIDE_B]);
+    $display("DLLPs started after a full cycle of Reset: A %0d, B %0d", reset_dllp_starts[SIDE_A],
+             reset_dllp_starts[SIDE_B]);
     if (phy_session != 9) tb_error($sformatf("%0d link sessions, expected nine", phy_session));
   endtask
 
