@@ -189,11 +189,16 @@ Verification
   and the commit point minus three, so the counter and the count of Nak
   flits on the wire are checked against a range where a retry window meets
   the close of its episode.
-* The reference model leaves open the receive decisions on flits whose beat
-  1 came within 7 cycles of the link state entering Reset, and checks the
-  counters against a range there. The specification now says that a flit
-  whose decision edge is not reached before Reset is dropped uncounted, and
-  the model has not been tightened to it.
+* At a link Reset the reference model decides every received flit to the
+  edge. A flit whose beat 1 was sampled at one of the two edges before the
+  first cycle that shows Reset or LinkError on ``fdi_pl_state_sts`` is
+  taken back with its counts, its log entries and its DLLP. Every other
+  flit is counted as usual, and each one it accepts must be delivered on FDI
+  before the next link-up. ``reset_delivery``, ``short_reset`` and
+  ``short_reset_b`` also check that no delivery starts after the second
+  cycle that shows Reset. The transmit side's count of flushed flits
+  (``CNT_TX_FLUSH_FLITS``) is not predicted, so the tests that reset the
+  link check only that it rises.
 * ACK_SEQ on the wire is checked at the ports rather than predicted. It must
   never step back and must stay within 64 flits behind and 4 ahead of the
   flits delivered.
