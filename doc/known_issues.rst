@@ -63,32 +63,28 @@ and what was left out.
        a worst drop of 1.9 mV on VDD and 2.0 mV on VSS at the slow corner,
        which the report reader does not check.
    * - Arbiter synthesis (``make synth BLOCK=arb``)
-     - Ran. The arbiter has 52,358 cells, 14,488 of them registers, and meets
-       2.78 ns at the slow corner with 85 ps to spare by synthesis's layout
+     - Ran. The arbiter has 52,339 cells, 14,488 of them registers, and meets
+       2.78 ns at the slow corner with 167 ps to spare by synthesis's layout
        estimate. As in the adapter, that estimate leaves the reset out until
        the clock tree is built. The latest path runs from ``ad_pl_valid`` to
        a counter of the control unit. The plan had about 30,000 cells. Not
        run: a build at ``DLLP_W`` 32.
    * - Arbiter place and route (``make pnr BLOCK=arb``)
      - Ran and passed. Every net is routed with no router DRC violation.
-       After extraction the worst setup slack is 85.9 ps at WC and 609.6 ps
-       at BC, and the worst hold slack 33.5 ps and 9.8 ps. The worst setup
-       path at both corners starts at ``rst_n``, whose tree spans the larger
-       die, so the WC margin is smaller than at the earlier, fuller setting
-       (259.1 ps at 92%). The layout has 60,943 standard cells, 19 of them
-       hold buffers. The core is sized for 65% so that it ends at most 75%
-       full after repair: 8,359.3 µm² of cells and taps in an 11,687.3 µm²
-       core, 71.5%. Repair adds about a tenth to the arbiter's cell area,
-       which is why its setting is lower than the adapter's. The earlier
-       setting of 92% filled the core (100.0% after repair) and left 47 nets
-       without the buffers that would pay. The arbiter has 6,358 pins, more
-       than the die holds at the flow's default of every second track, so
-       they are placed on every track.
+       After extraction the worst setup slack is 450.2 ps at WC and 668.6 ps
+       at BC, both on paths from ``rst_n``, and the worst hold slack 38.2 ps
+       at WC (``ad_pl_data`` into the receive stage register) and 7.9 ps at
+       BC (between two registers of the receive serializer). The layout has
+       61,120 standard cells, 31 of them hold buffers. The core is sized for
+       65% so that it ends at most 75% full after repair: 8,374.7 µm² of
+       cells and taps in an 11,687.3 µm² core, 71.7%. Repair adds about a
+       tenth to the arbiter's cell area, which is why its setting is lower
+       than the adapter's. The arbiter has 6,358 pins, more than the die
+       holds at the flow's default of every second track, so they are placed
+       on every track.
    * - Arbiter equivalence of the routed netlist to the RTL
      - Ran and proved (``make equiv BLOCK=arb``), with the same rules as the
-       adapter's check. The arbiter has no macros and no clock crossing. A
-       copy of the routed netlist with one AND gate turned into an OR was
-       not proved, and the check failed as it should.
+       adapter's check. The arbiter has no macros and no clock crossing.
    * - Arbiter gate-level simulation
      - Ran on the synthesized netlist (``make gls BLOCK=arb``), from X with
        the cell models and with timing checks off. Started from X and reset
@@ -104,8 +100,8 @@ and what was left out.
        delays.
    * - Arbiter physical verification beyond the router
      - Not run: KLayout DRC on the merged GDS and LVS. The flow's static
-       IR-drop analysis shows a worst drop of 1.0 mV on VDD and on VSS at
-       the slow corner, which the report reader does not check.
+       IR-drop analysis shows a worst drop of 1.0 mV on VDD and 1.1 mV on VSS
+       at the slow corner, which the report reader does not check.
 
 Missed targets
 --------------
@@ -261,10 +257,6 @@ Design
   Most of the registers hold 1024-bit beats: four beats of ingress per stack,
   the output register, the receive stage register and one output register
   per stack, about 12,300 flops with their enable multiplexers.
-* The arbiter's setup margin at WC is 85.9 ps after the core was enlarged
-  to leave room after repair, on a path from ``rst_n`` (the reset's tree
-  spans the larger die). Timing is met, but the reset path is the first to
-  watch if the arbiter grows.
 * The DLLP transmit check cycle runs the map lookup and then an 8-bit
   compare of the rewritten byte 0 with the newest queue entry, two compares
   in one stage. Synthesis meets the clock with it (see the README), but it

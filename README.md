@@ -231,10 +231,10 @@ the cycle it is on the other.
 | Line and branch coverage of `rtl/arb` | 90% each | 99.8% lines (446 of 447), 99.5% branches (195 of 196); one exclusion with its reason | `make coverage` |
 | Cover points of the arbiter's test plan rows | every row hit by the tests it names | 64 rows on 58 cover points, all hit by the tests they name | `make coverage` |
 | Per-stack handshake model | no error, under five minutes | no error, 3,957,244 states, 25 s | `make model` |
-| Whole arbiter synthesized for the ASAP7 slow corner | 2.78 ns | 52,358 cells (14,488 registers, no macros), met with 85 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth BLOCK=arb` |
-| Layout of the whole arbiter: cells and area | core at most 75% full after repair | 60,943 standard cells, 19 of them hold buffers (tap and fill cells not counted), 8,359.3 µm² of cells and taps in an 11,687.3 µm² core, 71.5% utilization | `make pnr BLOCK=arb` |
-| Arbiter layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 85.9 ps, BC 609.6 ps | `make pnr BLOCK=arb` |
-| Arbiter layout: worst hold slack after routing | no negative slack | WC 33.5 ps, BC 9.8 ps | `make pnr BLOCK=arb` |
+| Whole arbiter synthesized for the ASAP7 slow corner | 2.78 ns | 52,339 cells (14,488 registers, no macros), met with 167 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth BLOCK=arb` |
+| Layout of the whole arbiter: cells and area | core at most 75% full after repair | 61,120 standard cells, 31 of them hold buffers (tap and fill cells not counted), 8,374.7 µm² of cells and taps in an 11,687.3 µm² core, 71.7% utilization | `make pnr BLOCK=arb` |
+| Arbiter layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 450.2 ps, BC 668.6 ps | `make pnr BLOCK=arb` |
+| Arbiter layout: worst hold slack after routing | no negative slack | WC 38.2 ps, BC 7.9 ps | `make pnr BLOCK=arb` |
 | Arbiter layout: routing | every net routed, no router DRC violation | every net routed, 0 DRC violations | `make pnr BLOCK=arb` |
 | Arbiter's routed netlist against its RTL | proved equal | proved equal (the checker's exit 0) | `make equiv BLOCK=arb` |
 | Arbiter's synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one standalone test passes | every control output known in the 200 cycles checked, through both stacks reaching Active over a looped-back adapter; `arb_smoke` passes | `make gls BLOCK=arb` |
@@ -252,7 +252,7 @@ transfers to the first edge that samples the resulting beat valid.
 | Inbound writes, 256-byte MWr at full rate, B latency 50 | at least 0.95 W beats per cycle | 1.0000 | `make test TEST=axb_perf_ib_write` |
 | Inbound reads, 256-byte MRd, AXI read latency 50 | at least 0.9 CplD payload beats per cycle | 1.0000 | `make test TEST=axb_perf_ib_read` |
 | All four at once | at least 0.9 summed on `tl_tx`, MWr and CplD each at least 0.4, `tl_rx` drained at full rate | 0.9667 summed (MWr 0.5335, CplD 0.4332), `tl_rx` 1.0000 beats per cycle taken | `make test TEST=axb_perf_mixed` |
-| Latency: AR to MRd `sop`, last W beat to MWr `sop`, `tl_rx` `eop` to AWVALID and to ARVALID, final completion beat to RVALID, R beat completing a CplD to its `sop` | at most 4 cycles each | 4, 4, 3, 3, 4 and 3 | `make test TEST=axb_latency` |
+| Latency: AR to MRd `sop`, last W beat (or its AW where that comes later) to MWr `sop`, `tl_rx` `eop` to AWVALID and to ARVALID, final completion beat to RVALID, R beat completing a CplD to its `sop` | at most 4 cycles each | 4, 4, 3, 3, 4 and 3; the write latency is 4 for bursts of 1, 2 and 8 beats with W from 3 cycles before its AW to 5 cycles after, and held W beats are taken back to back | `make test TEST=axb_latency`, `TEST=axb_latency_w_order` |
 | Looped storm of two bridges, RTT 100 | every transaction once, in order where PCIe requires it, every read seeing every write ordered before it, at least 20,000 transactions | 20,012 AXI transactions, 8,433,686 ordering checks over 852,647 DWs read, none failed; 0.40 payload beats per cycle on each link direction (seed 3) | `make test TEST=axb_loop_storm SEED=3 RTT=100` |
 | Ordering model | no error, under five minutes | no error, 2,876,842 states, 127 s | `make model` |
 | Planted one-line faults in the bridge (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 27 caught, 2 proved equivalent by synthesizing the mutated copy and checking it against the RTL (`dv/mutants/equiv.sh`, outside CI), 1 waived with its reason | `make mutants` |
