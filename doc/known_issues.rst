@@ -18,8 +18,16 @@ Sign-off
 --------
 
 The sign-off steps below ran on the whole adapter and on the whole arbiter,
-each in one piece, at ``DLLP_W`` 16. This table says what each one showed
-and what was left out.
+each in one piece, at ``DLLP_W`` 16, with every input driven through a BUFx2
+and every output loaded with 4 fF. This table says what each one showed and
+what was left out.
+
+The platform gives the 64 x 256 RAM macro one timing view, typical at
+1.0 V and 25 °C, with a fixed setup and hold time of 50 ps. Both corners
+time the macros with that view, so every path into or out of a retry macro
+(and into or out of the bridge's buffers) is timed at WC and BC with typical
+macro figures. The platform has no slow or fast view of the macro, and the
+layout cannot close that gap.
 
 .. list-table::
    :header-rows: 1
@@ -29,18 +37,19 @@ and what was left out.
      - State
    * - Place and route (``make pnr``)
      - Ran and passed. Every net is routed with no router DRC violation, and
-       after extraction the worst setup slack is 565.4 ps at the slow
-       corner (WC) and 662.6 ps at the fast one (BC), the worst hold slack
-       17.2 ps and 2.3 ps. The worst setup path at both corners starts at
-       ``rst_n``. The layout has 115,770 standard cells, of which 2,362 are
-       hold buffers (see the weaknesses below). The core is sized for 70%
-       so that it ends at most 75% full after repair and an engineering
-       change finds room: it ends at 73.5% (cells, taps and macros over the
-       core, fill left out). The earlier setting of 90% ended at 93.9%, and
-       93% overflowed global routing. Hold repair aims 5 ps past zero,
-       because a run without that margin missed hold at BC by 1.5 ps once
-       the wires were routed. The 2.3 ps at BC is on a register into a
-       macro input, the same kind of path.
+       after extraction the worst setup slack is 558.4 ps at the slow
+       corner (WC) and 661.7 ps at the fast one (BC), the worst hold slack
+       15.1 ps and 5.8 ps. The worst setup path at both corners runs from
+       ``rst_n`` to ``fdi_pl_trdy``. The worst hold path at BC runs from a
+       register of the FDI transmit beat buffer into a retry macro input,
+       whose hold time comes from the macro's typical view (see above).
+       The layout has 116,723 standard cells, of which 3,702 are hold
+       buffers (see the weaknesses below). The core is sized for 70% so
+       that it ends at most 75% full after repair and an engineering change
+       finds room: it ends at 73.6% (cells, taps and macros over the
+       39,855.3 µm² core, fill left out). Hold repair aims 15 ps past zero,
+       because the wires after detailed routing take back a few picoseconds
+       and the register-to-macro paths have the least to give.
    * - Equivalence of the routed netlist to the RTL
      - Ran and proved (``make equiv``). The macros are compared at their
        pins, registers are matched freely rather than one to one, an x in
@@ -60,7 +69,7 @@ and what was left out.
    * - Physical verification beyond the router
      - Not run: the flow's KLayout DRC on the merged GDS and its LVS. The
        flow's static IR-drop analysis did run inside ``make pnr`` and shows
-       a worst drop of 1.9 mV on VDD and 2.0 mV on VSS at the slow corner,
+       a worst drop of 2.3 mV on VDD and 2.2 mV on VSS at the slow corner,
        which the report reader does not check.
    * - Arbiter synthesis (``make synth BLOCK=arb``)
      - Ran. The arbiter has 52,339 cells, 14,488 of them registers, and meets
@@ -121,19 +130,23 @@ Weaknesses
 Design
 ~~~~~~
 
-* The layout has 1,927 hold buffers, and in the netlist that ``make pnr``
-  leaves 1,757 of them pad 971 bits of ``rdi_pl_data``. These bits reach
-  the receive assembly register through their input buffer alone. At the
-  slow corner the flop's hold time of about 25 ps and the hold uncertainty
-  of 20 ps use up most of the 50 ps minimum input delay, so a flop that the
-  tree reaches later than the reference register needs padding. The other
-  170 are spread over registers of the receive and transmit paths and the
-  control unit. The port delays count from the clock's arrival at the
-  register of median insertion delay, not from a latency on the virtual
-  clock, because such a latency is one figure for both corners while the
-  tree is about 160 ps faster at BC (the reference register's clock arrives
-  341.7 ps into the tree at WC and 182.9 ps at BC). One figure would leave
-  either the inputs short of hold at WC or the outputs at BC.
+* The layout has 3,702 hold buffers, 3.2% of its standard cells. In the
+  netlist that ``make pnr`` leaves, 679 of them pad 629 bits of
+  ``rdi_pl_data``, which reach the receive assembly register through their
+  input buffer alone. At the slow corner the flop's hold time of about 25 ps
+  and the hold uncertainty of 20 ps use up most of the 50 ps minimum input
+  delay, so a flop that the tree reaches later than the reference register
+  needs padding. Most of the others sit in front of wide registers fed by
+  short register-to-register paths, which the 15 ps repair margin reaches:
+  about 830 before the RDI receive output register, 460 before the RDI
+  transmit output buffer and 150 before the beat register of its CRC
+  stage. The port
+  delays count from the clock's arrival at the register of median insertion
+  delay, not from a latency on the virtual clock, because such a latency is
+  one figure for both corners while the tree is about 130 ps faster at BC
+  (the reference register's clock arrives 284.2 ps into the tree at WC and
+  156.4 ps at BC). One figure would leave either the inputs short of hold
+  at WC or the outputs at BC.
 * The reset is one unbuffered net to all 25,058 registers until placement
   buffers it, so synthesis and the layout time the data ports alone until
   the clock tree step, and the reset's half cycle from there on. ``make

@@ -202,9 +202,9 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 387,323 states, 128 s and 108 s | `make model` |
 | Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
 | Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 102,133 cells (25,058 registers, 8 macros), met with 228 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
-| Layout of the whole adapter: cells and area | hold buffers a few percent of the cells; core at most 75% full after repair | 115,770 standard cells, 2,362 of them (2.0%) hold buffers (tap and fill cells not counted), and 8 macros, 29,277 µm² of cells, taps and macros in a 39,855 µm² core, 73.5% utilization | `make pnr` |
-| Layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 565.4 ps, BC 662.6 ps | `make pnr` |
-| Layout: worst hold slack after routing | no negative slack | WC 17.2 ps, BC 2.3 ps | `make pnr` |
+| Layout of the whole adapter: cells and area | hold buffers a few percent of the cells; core at most 75% full after repair | 116,723 standard cells, 3,702 of them (3.2%) hold buffers (tap and fill cells not counted), and 8 macros, 29,341 µm² of cells, taps and macros in a 39,855 µm² core, 73.6% utilization | `make pnr` |
+| Layout: worst setup slack after routing, slow (WC) and fast (BC) corner, every input driven through a BUFx2 and every output loaded with 4 fF | no negative slack at 2.78 ns | WC 558.4 ps, BC 661.7 ps | `make pnr` |
+| Layout: worst hold slack after routing | no negative slack | WC 15.1 ps, BC 5.8 ps; the retry macros are timed at both corners with the platform's one typical view of them, so the BC figure, which is on a register into a macro input, rests on typical macro timing (see the known issues) | `make pnr` |
 | Layout: routing | every net routed, no router DRC violation | every net routed, 0 DRC violations | `make pnr` |
 | Routed netlist against the RTL, the macros compared at their pins | proved equal | proved equal (the checker's exit 0) | `make equiv` |
 | Synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one top-level test passes | every control output known in the 200 cycles checked; `replay_storm_macro` passes, goodput 95.5% A to B and 94.2% B to A | `make gls` |
@@ -233,7 +233,7 @@ the cycle it is on the other.
 | Per-stack handshake model | no error, under five minutes | no error, 3,957,244 states, 25 s | `make model` |
 | Whole arbiter synthesized for the ASAP7 slow corner | 2.78 ns | 52,339 cells (14,488 registers, no macros), met with 167 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth BLOCK=arb` |
 | Layout of the whole arbiter: cells and area | core at most 75% full after repair | 61,120 standard cells, 31 of them hold buffers (tap and fill cells not counted), 8,374.7 µm² of cells and taps in an 11,687.3 µm² core, 71.7% utilization | `make pnr BLOCK=arb` |
-| Arbiter layout: worst setup slack after routing, slow (WC) and fast (BC) corner | no negative slack at 2.78 ns | WC 450.2 ps, BC 668.6 ps | `make pnr BLOCK=arb` |
+| Arbiter layout: worst setup slack after routing, slow (WC) and fast (BC) corner, every input driven through a BUFx2 and every output loaded with 4 fF | no negative slack at 2.78 ns | WC 450.2 ps, BC 668.6 ps | `make pnr BLOCK=arb` |
 | Arbiter layout: worst hold slack after routing | no negative slack | WC 38.2 ps, BC 7.9 ps | `make pnr BLOCK=arb` |
 | Arbiter layout: routing | every net routed, no router DRC violation | every net routed, 0 DRC violations | `make pnr BLOCK=arb` |
 | Arbiter's routed netlist against its RTL | proved equal | proved equal (the checker's exit 0) | `make equiv BLOCK=arb` |
