@@ -144,13 +144,14 @@ module ptm_sys_stack_monitor
   endfunction
 
   always @(posedge clk) begin
-    // ports in reset and the state shown
+    // ports in reset and the state shown, also after a reset of one cycle
     if (!rst_n && pl_trdy !== 1'b0)
       tb_error($sformatf("end %s: s%0d_pl_trdy high while rst_n is low", end_name(SIDE), STACK));
-    if (running && low_before && !rst_n &&
+    if (running && low_before &&
         (pl_valid !== 1'b0 || pl_dllp_valid !== 1'b0 || pl_nio_req !== 1'b0 ||
          state !== LINK_RESET))
-      tb_error($sformatf("end %s: stack %0d outputs not quiet in reset", end_name(SIDE), STACK));
+      tb_error($sformatf("end %s: stack %0d outputs not quiet after a reset edge", end_name(SIDE),
+                         STACK));
     if (running && rst_n) begin
       if (pl_trdy === 1'b1 && state != LINK_ACTIVE)
         tb_error($sformatf("end %s: s%0d_pl_trdy high with state %0d", end_name(SIDE), STACK,
@@ -161,7 +162,7 @@ module ptm_sys_stack_monitor
       else if (!low_before && state != LINK_RESET && state != ad_state_before)
         tb_error($sformatf("end %s: s%0d_pl_state_sts %0d, the adapter showed %0d",
                            end_name(SIDE), STACK, state, ad_state_before));
-      if (pl_nio_req !== (ad_nio_before && state_before != LINK_RESET))
+      if (!low_before && pl_nio_req !== (ad_nio_before && state_before != LINK_RESET))
         tb_error($sformatf("end %s: s%0d_pl_nio_req %b after ad_pl_nio_req %0d in %s",
                            end_name(SIDE), STACK, pl_nio_req, ad_nio_before,
                            state_name(state_before)));
@@ -208,7 +209,8 @@ module ptm_sys_stack_monitor
         dllp_beat = 0;
       end
     end else if (dllp_beat != 0) begin
-      if (rst_n && ad_state_before != LINK_RESET && ad_state_before != LINK_ERROR)
+      // only the edge that samples rst_n low or the adapter's Reset may cut the DLLP
+      if (!low_before && ad_state_before != LINK_RESET && ad_state_before != LINK_ERROR)
         tb_error($sformatf("end %s: s%0d_pl_dllp beats not in consecutive cycles",
                            end_name(SIDE), STACK));
       dllp_beat = 0;

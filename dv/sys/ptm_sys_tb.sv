@@ -297,8 +297,9 @@ module ptm_sys_tb
     always @(posedge clk) begin
       if (!rst_n[side] && cycle > 2 && pready[2*side+ARBITER] !== 1'b0)
         tb_error($sformatf("end %s: the arbiter's pready is high in reset", end_name(side)));
-      if (low_before && !rst_n[side] && irq[2*side+ARBITER] !== 1'b0)
-        tb_error($sformatf("end %s: the arbiter's irq is high in reset", end_name(side)));
+      if (low_before && irq[2*side+ARBITER] !== 1'b0)
+        tb_error($sformatf("end %s: the arbiter's irq is high after a reset edge",
+                           end_name(side)));
       low_before = !rst_n[side];
     end
   end
