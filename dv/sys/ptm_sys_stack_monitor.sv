@@ -70,7 +70,8 @@ module ptm_sys_stack_monitor
     far_order[FAR][STACK].decision = decision;
     if (problem != "")
       tb_error($sformatf("%s at the far stack: %s", stream_name(FAR, STACK), problem));
-    port_delivered[SIDE][STACK]++;
+    // A delivery that ends at a reset edge was counted before that edge, and the reset clears it.
+    if (rst_n) port_delivered[SIDE][STACK]++;
     if (rx_flit_cycle[SIDE][STACK].exists(serial)) begin
       longint latency = decision + 1 - rx_flit_cycle[SIDE][STACK][serial];
       if (latency != 2)
@@ -103,7 +104,7 @@ module ptm_sys_stack_monitor
                          value == '0 ? "NOP DLLP" : "Optimized_Update_FC with bit 31", value));
       return;
     end
-    port_dllp_delivered[SIDE][STACK]++;
+    if (rst_n) port_dllp_delivered[SIDE][STACK]++;
     if (serial < 0 || dllp_value[FAR][origin][serial] != value ||
         dllp_ofc[FAR][origin][serial] != ofc) begin
       tb_error($sformatf("stack %0d of %s: DLLP %08x ofc %0d was never sent by a far stack", STACK,
