@@ -91,18 +91,19 @@
   int unsigned nak_retry_value[2];
   bit reset_before[2];
 
-  // The map rows are forgotten from the second reset edge, because a DLLP whose last beat is
-  // sampled at the first one still left the arbiter under the old rows.
+  // The map rows are forgotten at the edge after each reset edge, whether or not that edge
+  // samples rst_n low, because a DLLP whose last beat is sampled at the reset edge still left
+  // the arbiter under the old rows.
   always @(posedge clk) begin
     for (int side = 0; side < 2; side++) begin
       automatic int port = 2 * side + ADAPTER;
       automatic chandle rx = model[1-side];
+      if (map_model[side] != null && reset_before[side])
+        for (int row = 0; row < PTM_ARB_MAP_ROWS; row++)
+          ptm_arb_ref_map_write(map_model[side], row, 0);
       if (!rst_n[side]) begin
         nak_retry_value[side] = NAK_RETRY_RESET;
         if (model[side] != null) ptm_ref_rows_reset(model[side], cycle);
-        if (map_model[side] != null && reset_before[side])
-          for (int row = 0; row < PTM_ARB_MAP_ROWS; row++)
-            ptm_arb_ref_map_write(map_model[side], row, 0);
       end else if (psel[port] && penable[port] && pready[port] && pwrite[port] && rx != null) begin
         if (paddr[port] >= REG_DCLS_BASE && paddr[port] < REG_DCLS_BASE + 4 * CLS_ROWS &&
             paddr[port][1:0] == 0)
