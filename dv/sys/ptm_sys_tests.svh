@@ -582,6 +582,183 @@
     return stack_odd[side][stack];
   endfunction
 
+  // one-cycle resets
+
+  localparam int DLLP_BEATS = DLLP_BITS / DLLP_W;
+
+  // The beat of a DLLP that the port shows at the falling edge, counted from 0. A stack's own
+  // DLLP beats may have gaps, so its count only restarts where the arbiter drops a partial one.
+  int stack_dllp_beat[2][2];
+  int stack_lp_dllp_beat[2][2];
+  bit stack_lp_dllp_done[2][2];
+  int adapter_dllp_beat[2];
+
+  always @(posedge clk)
+    for (int side = 0; side < 2; side++) begin
+      adapter_dllp_beat[side] = rst_n[side] && ad_pl_dllp_valid[side] ?
+          (adapter_dllp_beat[side] + 1) % DLLP_BEATS : 0;
+      for (int stack = 0; stack < 2; stack++) begin
+        stack_dllp_beat[side][stack] = rst_n[side] && s_pl_dllp_valid[side][stack] ?
+            (stack_dllp_beat[side][stack] + 1) % DLLP_BEATS : 0;
+        stack_lp_dllp_done[side][stack] = 1'b0;
+        if (!rst_n[side] || !(s_pl_state_sts[side][stack] inside {LINK_ACTIVE, LINK_RETRAIN}))
+          stack_lp_dllp_beat[side][stack] = 0;
+        else if (s_lp_dllp_valid[side][stack]) begin
+          stack_lp_dllp_beat[side][stack] = (stack_lp_dllp_beat[side][stack] + 1) % DLLP_BEATS;
+          stack_lp_dllp_done[side][stack] = stack_lp_dllp_beat[side][stack] == 0;
+        end
+      end
+    end
+
+  typedef enum int {
+    AT_STACK_DLLP,
+    AT_STACK_LP_DLLP,
+    AT_STACK_LP_ACCEPT,
+    AT_ADAPTER_DELIVERY,
+    AT_STACK_DELIVERY,
+    AT_ADAPTER_DLLP,
+    AT_POINTS
+  } reset_point_e;
+
+  // True at a falling edge when the next rising edge, the reset edge, samples the point.
+  function automatic bit at_reset_point(reset_point_e point, int side, int stack);
+    case (point)
+      AT_STACK_DLLP: return s_pl_dllp_valid[side][stack] && stack_dllp_beat[side][stack] == 0;
+      AT_STACK_LP_DLLP:
+      return s_lp_dllp_valid[side][stack] && s_pl_state_sts[side][stack] == LINK_ACTIVE &&
+          stack_lp_dllp_beat[side][stack] == DLLP_BEATS - 1;
+      AT_STACK_LP_ACCEPT:
+      return stack_lp_dllp_done[side][stack] && s_pl_state_sts[side][stack] == LINK_ACTIVE;
+      AT_ADAPTER_DELIVERY:
+      return adp_pl_valid[side] && !adp_pl_data[side][6] && !delivery_odd(side);
+      AT_STACK_DELIVERY: return s_pl_valid[side][stack] && !stack_beat_odd(side, stack);
+      default: return ad_pl_dllp_valid[side] && adapter_dllp_beat[side] == 0;
+    endcase
+  endfunction
+
+  function automatic string reset_point_name(reset_point_e point, int stack);
+    case (point)
+      AT_STACK_DLLP: return $sformatf("on the first beat of a DLLP on s%0d_pl_dllp", stack);
+      AT_STACK_LP_DLLP: return $sformatf("on the last beat of a DLLP on s%0d_lp_dllp", stack);
+      AT_STACK_LP_ACCEPT:
+      return $sformatf("at the accept edge of a DLLP from s%0d_lp_dllp", stack);
+      AT_ADAPTER_DELIVERY: return "on beat 0 of a delivery from the adapter";
+      AT_STACK_DELIVERY: return $sformatf("on beat 0 of a delivery on s%0d_pl_data", stack);
+      default: return "on the first beat of a DLLP on ad_pl_dllp";
+    endcase
+  endfunction
+
+  // Returns at the falling edge before the point.
+  task automatic wait_reset_point(input reset_point_e point, input int side, input int stack);
+    int waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > 4000) begin
+        tb_error($sformatf("end %s: no reset edge %s within 4000 cycles", end_name(side),
+                           reset_point_name(point, stack)));
+        return;
+      end
+    end while (!at_reset_point(point, side, stack));
+  endtask
+
+  // rst_n low at exactly one edge. The setup phases of an arbiter access and an adapter ID read
+  // fall in the reset cycle and their access phases in the first cycle after it.
+  task automatic pulse_reset(input int side, input bit write);
+    int arbiter = 2 * side + ARBITER;
+    int adapter = 2 * side + ADAPTER;
+
+    rst_n[side] = 1'b0;
+    offer_in_reset[side] = '{1'b1, 1'b1};
+    psel[arbiter] = 1'b1;
+    penable[arbiter] = 1'b0;
+    pwrite[arbiter] = write;
+    paddr[arbiter] = write ? PTM_ARB_WEIGHT[11:0] : PTM_ARB_ID[11:0];
+    pwdata[arbiter] = 32'h0000_0702;
+    pstrb[arbiter] = 4'hF;
+    psel[adapter] = 1'b1;
+    penable[adapter] = 1'b0;
+    pwrite[adapter] = 1'b0;
+    paddr[adapter] = REG_ID;
+
+    @(negedge clk);
+    rst_n[side] = 1'b1;
+    penable[arbiter] = 1'b1;
+    penable[adapter] = 1'b1;
+    @(posedge clk);
+    if (pready[arbiter] !== 1'b1 || pslverr[arbiter] !== 1'b0 ||
+        (!write && prdata[arbiter] !== PTM_ARB_ID_VALUE))
+      tb_error($sformatf("end %s: arbiter access to %03x in the first cycle after rst_n: %s %b, %s",
+                         end_name(side), paddr[arbiter], "pready", pready[arbiter],
+                         $sformatf("pslverr %b, prdata %08x", pslverr[arbiter], prdata[arbiter])));
+    if (pready[adapter] !== 1'b1 || pslverr[adapter] !== 1'b0 ||
+        prdata[adapter] !== PTM_ID_VALUE)
+      tb_error($sformatf("end %s: adapter ID read in the first cycle after rst_n gave %08x, %s %b",
+                         end_name(side), prdata[adapter], "pready", pready[adapter]));
+    @(negedge clk);
+    psel[arbiter] = 1'b0;
+    penable[arbiter] = 1'b0;
+    pwrite[arbiter] = 1'b0;
+    psel[adapter] = 1'b0;
+    penable[adapter] = 1'b0;
+  endtask
+
+  // The arbiter of a reset end, before it is configured again
+  task automatic expect_arbiter_reset(input int side, input int unsigned weights);
+    int unsigned value;
+    arb_expect(side, PTM_ARB_CTRL, 0);
+    arb_expect(side, PTM_ARB_STATUS, 0);
+    arb_expect(side, PTM_ARB_ERR_STATUS, 0);
+    arb_expect(side, PTM_ARB_WEIGHT, weights);
+    for (int row = 0; row < PTM_ARB_MAP_ROWS; row++) arb_expect(side, PTM_ARB_MAP(row), 0);
+    for (int stack = 0; stack < 2; stack++)
+      for (int k = 0; k < PTM_ARB_STACK_CNT_NUM; k++) begin
+        arb_read(PTM_ARB_CNT(stack, k), value, side);
+        if (value != 0) begin
+          ptm_arb_cnt_t name = ptm_arb_cnt_t'(k);
+          tb_error($sformatf("end %s stack %0d: %s reads %0d after rst_n", end_name(side), stack,
+                             name.name(), value));
+        end
+      end
+    arb_expect(side, PTM_ARB_CNT_RX_UNMAPPED, 0);
+    arb_expect(side, PTM_ARB_CNT_RX_PARTIAL, 0);
+    if (irq[2*side+ARBITER] !== 1'b0)
+      tb_error($sformatf("end %s: the arbiter's irq is high after rst_n", end_name(side)));
+  endtask
+
+  // One end at a time is reset for one cycle while every stack streams flits and DLLPs both
+  // ways, at each point on each end, and both ends come back to Active every time.
+  task automatic test_reset_one_cycle();
+    int rounds = 2 * AT_POINTS;
+    bring_up();
+    wait_stacks_active();
+    stream();
+    link_cut = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      int side = round % 2;
+      reset_point_e point = reset_point_e'(round / 2);
+      int stack = (round + round / 2) % 2;
+      bit write = point % 2 == 1;
+
+      repeat (600) @(posedge clk);
+      wait_reset_point(point, side, stack);
+      $display("cycle %0d: rst_n of end %s low for one cycle, the reset edge %s", cycle,
+               end_name(side), reset_point_name(point, stack));
+      pulse_reset(side, write);
+      for (int s = 0; s < 2; s++) wait_stack(1 - side, s, LINK_RESET, 40);
+      expect_arbiter_reset(side, write ? 32'h0000_0702 : 32'h0000_0101);
+      offer_in_reset[side] = '{1'b0, 1'b0};
+      configure_end(side);
+      wait_link_up();
+      wait_stacks_active();
+    end
+    repeat (800) @(posedge clk);
+    finish_traffic();
+    for (int side = 0; side < 2; side++)
+      for (int stack = 0; stack < 2; stack++)
+        expect_equal(session[side][stack], rounds + 1,
+                     $sformatf("sessions of stack %0d of %s", stack, end_name(side)));
+  endtask
+
   // DLLPs
 
   // Update_FC and Optimized_Update_FC of P VC 0 alternate from stack 0 while stack 1 keeps the
@@ -763,6 +940,7 @@
       "stack_retrain": test_retrain();
       "stack_reset_end": test_reset_end();
       "stack_reset_delivery": test_reset_delivery();
+      "stack_reset_one_cycle", "stack_reset_one_cycle_w32": test_reset_one_cycle();
       "stack_dllp_fresh": test_dllp_fresh();
       "stack_bad_dllp": test_bad_dllp();
       "stack_map_refused": test_map_refused();
