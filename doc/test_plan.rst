@@ -755,6 +755,12 @@ code, are the bad messages of AB10 and AB11.
        ``rst_n`` rises
      - ``ptm_sys_tb.u_cover.apb_after_reset_b``
      - ``stack_reset_end``
+   * - AF4
+     - ``rst_n`` of one end low for exactly one cycle with flits in flight
+       both ways, and an APB access to its arbiter in the first cycle after
+       it
+     - ``ptm_sys_tb.u_cover.reset_one_cycle``
+     - ``stack_reset_one_cycle``, ``stack_reset_one_cycle_w32``
    * - AM1
      - ``DLLP_W`` 16: DLLPs of the two stacks back to back on ``ad_lp_dllp``
      - ``ptm_arb_tb.u_cover.g_w16.merge_back_to_back``

@@ -64,6 +64,7 @@ module ptm_sys_cover
     EV_RETRAIN_MID_TRAFFIC,
     EV_APB_AFTER_RESET_A,
     EV_APB_AFTER_RESET_B,
+    EV_RESET_ONE_CYCLE,
     EV_ALL_STACKS_DELIVERED,
     // rows of the virtual link table
     EV_HS_RESET_GRANTED,
@@ -97,6 +98,8 @@ module ptm_sys_cover
   logic [1:0] enables[2];
   bit follow_reset[2];
   longint follow_reset_until[2];
+  int low_edges[2];
+  bit reset_in_traffic[2];
 
   // per end and stack at the stack ports
   bit tx_second[2][2];
@@ -317,6 +320,8 @@ module ptm_sys_cover
       since_out[side] = 1 << 30;
       enables[side] = 2'b00;
       follow_reset[side] = 1'b0;
+      low_edges[side] = 0;
+      reset_in_traffic[side] = 1'b0;
       for (int stack = 0; stack < 2; stack++) begin
         since_tx[side][stack] = 1 << 30;
         since_rx[side][stack] = 1 << 30;
@@ -339,7 +344,8 @@ module ptm_sys_cover
 
       // the reset of one end
       if (!rst_n[side] && rst_previous[side]) begin
-        if (rst_n[far] && in_flight)
+        reset_in_traffic[side] = rst_n[far] && in_flight;
+        if (reset_in_traffic[side])
           raised[side == 0 ? EV_RESET_A_MID_TRAFFIC : EV_RESET_B_MID_TRAFFIC] = 1'b1;
         if ((ad_pl_valid[side] && !in_second[side] && !ad_pl_data[side][6]) ||
             (in_second[side] && !in_beat0[side][6]))
@@ -359,8 +365,10 @@ module ptm_sys_cover
         end
         if (edges > follow_reset_until[side]) follow_reset[side] = 1'b0;
       end
-      if (rst_n[side] && !rst_previous[side] && psel[port] && penable[port] && pready[port])
+      if (rst_n[side] && !rst_previous[side] && psel[port] && penable[port] && pready[port]) begin
         raised[side == 0 ? EV_APB_AFTER_RESET_A : EV_APB_AFTER_RESET_B] = 1'b1;
+        if (low_edges[side] == 1 && reset_in_traffic[side]) raised[EV_RESET_ONE_CYCLE] = 1'b1;
+      end
 
       // link events not caused by a reset
       if (rst_n[0] && rst_n[1] && since_rst[0] > RESET_CAUSE_CYCLES &&
@@ -430,6 +438,7 @@ module ptm_sys_cover
       end
 
       since_rst[side] = rst_n[side] ? since_rst[side] + 1 : 0;
+      low_edges[side] = rst_n[side] ? 0 : low_edges[side] + 1;
       since_out[side] = ad_lp_valid[side] && ad_pl_trdy[side] ? 0 : since_out[side] + 1;
       for (int stack = 0; stack < 2; stack++) begin
         since_tx[side][stack]++;
@@ -488,6 +497,8 @@ module ptm_sys_cover
   cover property (@(posedge clk) seen[EV_APB_AFTER_RESET_A]);
   apb_after_reset_b :
   cover property (@(posedge clk) seen[EV_APB_AFTER_RESET_B]);
+  reset_one_cycle :
+  cover property (@(posedge clk) seen[EV_RESET_ONE_CYCLE]);
 
   // rows of the virtual link table that a correct far end can bring about
   hs_reset_granted :
