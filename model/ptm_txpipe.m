@@ -85,6 +85,8 @@ var
   wire_next: count_t;
   wire_high: count_t;
   sent_version: version_t;
+  committed: version_t;
+  retrain_accept: version_t;
   in_flight: array [1..DLLPS] of boolean;
   tracked: version_t;
   missed_starts: 0..2;
@@ -158,14 +160,16 @@ end;
 procedure clock(trdy: boolean; ack: ack_t; ack_to: count_t; timer: boolean;
                 fresh_ready: boolean; accept: boolean; link_toggle: boolean);
 var
-  picked_now: boolean;
+  leaving: boolean;
+  newest: version_t;
   flit_left: boolean;
   issued_flit: boolean;
   retired: boolean;
   f: flit_t;
   r: beat_reg_t;
 begin
-  picked_now := false;
+  leaving := link = ACTIVE & link_toggle;
+  newest := accepted;
   flit_left := false;
   issued_flit := false;
   retired := false;
@@ -193,14 +197,18 @@ begin
   end;
 
   -- output register load, with the DLLP pick on beat 0
-  if !out_valid & fifo_count > 0 then
+  if link = ACTIVE & !out_valid & fifo_count > 0 then
     if !wire_half then
       out_valid := true;
       out_beat := 0;
-      if !fifo[0].picked & !is_marker(fifo[0].flit) then
+
+      -- A beat 0 loaded as the link leaves Active is never driven, so it takes
+      -- no pick here. The flit picks when it loads again after the Retrain.
+      if leaving then
+        cover "beat 0 loaded as the link leaves Active"
+          !fifo[0].picked & !is_marker(fifo[0].flit) & slot_valid;
+      elsif !fifo[0].picked & !is_marker(fifo[0].flit) then
         fifo[0].picked := true;
-        picked_now := true;
-        cover "pick while retraining" link = RETRAIN;
         cover "pick and accept in one cycle" accept & slot_valid;
         if slot_valid then
           assert queue_count = 1 "picked slot not queued";
@@ -213,17 +221,6 @@ begin
           fifo[0].dlp := 0;
         end;
       end;
-
-      -- the first start of a flit that can carry a DLLP
-      if !fifo[0].started & !is_marker(fifo[0].flit) & tracked > 0 then
-        if fifo[0].dlp >= tracked then
-          tracked := 0;
-          missed_starts := 0;
-        else
-          missed_starts := missed_starts + 1;
-        end;
-      end;
-      fifo[0].started := true;
     elsif fifo[0].beats = 2 then
       out_valid := true;
       out_beat := 1;
@@ -373,14 +370,18 @@ begin
 
   -- DLLP accept. A pick in this cycle has already taken the old value, so
   -- the accept sees an empty slot and joins the queue tail. The flit that
-  -- picked reaches RDI after the accept and counts against the bound.
+  -- picked reaches RDI after the accept, so the commit point below counts it
+  -- against the bound.
   if accept then
     accepted := accepted + 1;
     if !slot_valid | tracked > 0 then
       tracked := accepted;
       if !slot_valid then
-        missed_starts := (picked_now ? 1 : 0);
+        missed_starts := 0;
       end;
+    end;
+    if link = RETRAIN then
+      retrain_accept := accepted;
     end;
     if !slot_valid then
       queue_count := 1;
@@ -416,6 +417,36 @@ begin
         replay_restart := true;
       end;
     end;
+  end;
+
+  -- Commit point. Beat 0 left in the register with the link Active is driven
+  -- from the next cycle on, so this step commits the flit's DLP. We check it
+  -- against the accepts before this step, wherever the model picked it.
+  if link = ACTIVE & out_valid & out_beat = 0 then
+    if !fifo[0].started & !is_marker(fifo[0].flit) then
+      assert fifo[0].picked "flit driven without a DLP pick";
+      if fifo[0].dlp > 0 then
+        assert fifo[0].dlp = newest
+          "DLLP older than one accepted into its slot before the commit point";
+        committed := fifo[0].dlp;
+      else
+        assert committed = newest "waiting DLLP passed over at the commit point";
+      end;
+      cover "DLLP accepted during Retrain rides the first flit after it"
+        retrain_accept > 0 & fifo[0].dlp = retrain_accept;
+
+      -- bound on the flits that start while a DLLP waits
+      if tracked > 0 then
+        if fifo[0].dlp >= tracked then
+          tracked := 0;
+          missed_starts := 0;
+        else
+          missed_starts := missed_starts + 1;
+        end;
+      end;
+    end;
+    fifo[0].started := true;
+    retrain_accept := 0;
   end;
 end;
 
@@ -469,6 +500,8 @@ begin
   wire_next := 0;
   wire_high := 0;
   sent_version := 0;
+  committed := 0;
+  retrain_accept := 0;
   for v := 1 to DLLPS do
     in_flight[v] := false;
   end;
