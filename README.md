@@ -199,7 +199,7 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | Line and branch coverage of `rtl/core` and `rtl/lib` | 90% each | 99.9% lines, 98.9% branches | `make coverage` |
 | Cover points of the test plan | every row hit by the tests it names | the adapter's 91 rows, all hit by the tests they name; 165 cover properties of both blocks, all hit | `make coverage` |
 | Replay ordering at 4 entries and 3-bit sequences | proved | proved unbounded (abc pdr) | `make formal` |
-| Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 387,323 states, 128 s and 108 s | `make model` |
+| Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 411,699 states, 113 s and 167 s on a machine busy with other runs | `make model` |
 | Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
 | Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 102,133 cells (25,058 registers, 8 macros), met with 228 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
 | Layout of the whole adapter: cells and area | hold buffers a few percent of the cells; core at most 75% full after repair | 116,723 standard cells, 3,702 of them (3.2%) hold buffers (tap and fill cells not counted), and 8 macros, 29,341 µm² of cells, taps and macros in a 39,855 µm² core, 73.6% utilization | `make pnr` |
