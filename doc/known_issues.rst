@@ -266,7 +266,7 @@ Design
   and LinkError take both virtual states to Reset at the edge at which the
   stack would first see them, so a stack sees Reset in both cases.
 * The arbiter is larger than its plan's estimate of about 30,000 cells.
-  ``make synth BLOCK=arb`` gives 52,358 cells, 14,488 of them registers.
+  ``make synth BLOCK=arb`` gives 52,339 cells, 14,488 of them registers.
   Most of the registers hold 1024-bit beats: four beats of ingress per stack,
   the output register, the receive stage register and one output register
   per stack, about 12,300 flops with their enable multiplexers.
@@ -304,6 +304,46 @@ The bridge is built and tested but not released. Every unit of its plan is
 wired into ``ptm_axi_bridge`` and runs in the standalone and looped benches
 against the reference model and the benches' own ordering checks.
 
+Sign-off
+~~~~~~~~
+
+The bridge's sign-off steps ran on the whole bridge in one piece, with the
+same port environment and macro view as the adapter's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - State
+   * - Place and route (``make pnr BLOCK=axb``)
+     - Ran and passed. Every net is routed with no router DRC violation.
+       After extraction the worst setup slack is 233.5 ps at WC and 523.0 ps
+       at BC, both on paths from ``rst_n``, and the worst hold slack 27.8 ps
+       at WC (a macro of the inbound completion buffer into a register) and
+       11.0 ps at BC (between two counter registers). The layout has 142,827
+       standard cells, 2,152 of them hold buffers, and 10 macros. The core
+       is sized for 60% and ends 62.2% full (35,863.0 µm² of cells, taps and
+       macros in a 57,627.4 µm² core). The port delays count from a register
+       whose clock arrives 423.0 ps into the tree at WC and 229.1 ps at BC.
+   * - Equivalence of the routed netlist to the RTL
+     - Ran and proved (``make equiv BLOCK=axb``), with the same rules as the
+       adapter's check and the ten macros compared at their pins.
+   * - Gate-level simulation
+     - Ran on the synthesized netlist (``make gls BLOCK=axb``), from X with
+       the cell models and with timing checks off. Started from X and reset
+       for three cycles, every control output was known in each of the 200
+       cycles checked after ``rst_n`` rose, while the reset bench looped an
+       MWr, an MRd and its CplD through the transaction layer and read the
+       written bytes back. ``axb_smoke`` passed on the netlist. The bound
+       checkers were left out, because they bind into units that the flat
+       netlist lacks. Not run: the routed netlist, any other test, and
+       simulation with back-annotated delays.
+   * - Physical verification beyond the router
+     - Not run: KLayout DRC on the merged GDS and LVS. The flow's static
+       IR-drop analysis shows a worst drop of 1.6 mV on VDD and 1.7 mV on VSS
+       at the slow corner, which the report reader does not check.
+
 Not done yet
 ~~~~~~~~~~~~
 
@@ -315,9 +355,6 @@ Not done yet
   run in every simulation, but ``make formal`` has no bridge proof yet. The
   transmit arbiter's checker passed a 14-step bounded proof in a harness
   that is not in the repository.
-* Sign-off. ``make synth BLOCK=axb`` ran (below). ``make pnr``, ``make
-  equiv`` and ``make gls`` have no settings or benches for the bridge yet and
-  fail for ``BLOCK=axb``.
 
 Design
 ~~~~~~

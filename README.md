@@ -92,9 +92,10 @@ gate-level runs (`make gls BLOCK=arb`). Its open points, among them its
 size against the plan and a full layout core, are in the arbiter's section
 of `doc/known_issues.rst`.
 
-The bridge is not released yet: its units are built, wired into
+The bridge is not released yet. Its units are built, wired into
 `ptm_axi_bridge` and tested in its standalone and looped benches, and its
-coverage, proofs and layout sign-off are still to come (see the bridge's
+layout sign-off passed (`make pnr BLOCK=axb`, `make equiv BLOCK=axb`, `make
+gls BLOCK=axb`). Its coverage and proofs are still to come (see the bridge's
 section of `doc/known_issues.rst`).
 
 ## Features
@@ -201,7 +202,7 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | Replay ordering at 4 entries and 3-bit sequences | proved | proved unbounded (abc pdr) | `make formal` |
 | Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 411,699 states, 113 s and 167 s on a machine busy with other runs | `make model` |
 | Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
-| Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 102,133 cells (25,058 registers, 8 macros), met with 228 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
+| Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 102,151 cells (25,058 registers, 8 macros), met with 135 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
 | Layout of the whole adapter: cells and area | hold buffers a few percent of the cells; core at most 75% full after repair | 116,723 standard cells, 3,702 of them (3.2%) hold buffers (tap and fill cells not counted), and 8 macros, 29,341 µm² of cells, taps and macros in a 39,855 µm² core, 73.6% utilization | `make pnr` |
 | Layout: worst setup slack after routing, slow (WC) and fast (BC) corner, every input driven through a BUFx2 and every output loaded with 4 fF | no negative slack at 2.78 ns | WC 558.4 ps, BC 661.7 ps | `make pnr` |
 | Layout: worst hold slack after routing | no negative slack | WC 15.1 ps, BC 5.8 ps; the retry macros are timed at both corners with the platform's one typical view of them, so the BC figure, which is on a register into a macro input, rests on typical macro timing (see the known issues) | `make pnr` |
@@ -257,6 +258,12 @@ transfers to the first edge that samples the resulting beat valid.
 | Ordering model | no error, under five minutes | no error, 2,876,842 states, 127 s | `make model` |
 | Planted one-line faults in the bridge (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 27 caught, 2 proved equivalent by synthesizing the mutated copy and checking it against the RTL (`dv/mutants/equiv.sh`, outside CI), 1 waived with its reason | `make mutants` |
 | Whole bridge synthesized for the ASAP7 slow corner | 2.78 ns; about 50,000 cells besides ten macros | 131,251 cells (31,883 registers), met with 4 ps to spare by synthesis's layout estimate; the cell count is missed (see the known issues) | `make synth BLOCK=axb` |
+| Layout of the whole bridge: cells and area | core at most 75% full after repair | 142,827 standard cells, 2,152 of them (1.5%) hold buffers (tap and fill cells not counted), and 10 macros, 35,863 µm² of cells, taps and macros in a 57,627 µm² core, 62.2% utilization | `make pnr BLOCK=axb` |
+| Bridge layout: worst setup slack after routing, slow (WC) and fast (BC) corner, every input driven through a BUFx2 and every output loaded with 4 fF | no negative slack at 2.78 ns | WC 233.5 ps, BC 523.0 ps | `make pnr BLOCK=axb` |
+| Bridge layout: worst hold slack after routing | no negative slack | WC 27.8 ps, BC 11.0 ps; the macros are timed at both corners with the platform's one typical view of them (see the known issues) | `make pnr BLOCK=axb` |
+| Bridge layout: routing | every net routed, no router DRC violation | every net routed, 0 DRC violations | `make pnr BLOCK=axb` |
+| Bridge's routed netlist against its RTL, the macros compared at their pins | proved equal | proved equal (the checker's exit 0) | `make equiv BLOCK=axb` |
+| Bridge's synthesized netlist from X, with the cell models | every control output known from the first cycle after `rst_n` rises; one standalone test passes | every control output known in the 200 cycles checked, with an MWr, an MRd and its CplD looped through the transaction layer; `axb_smoke` passes | `make gls BLOCK=axb` |
 
 ## Running
 
@@ -286,13 +293,13 @@ build uses and calls `make lint test elab coverage formal mutants`.
 
 `make synth`, `make pnr`, `make equiv` and `make gls` run outside CI. Each
 takes the adapter, the arbiter and the bridge in turn, and `BLOCK=adapter`,
-`BLOCK=arb` or `BLOCK=axb` takes one of them. The bridge's layout, its
-equivalence check and its gate-level runs are not set up yet, so those three
-targets fail for `BLOCK=axb` (and without `BLOCK=`) until they are. `make pnr` synthesizes each block and lays it out whole,
-not unit by unit, in the stock OpenROAD-flow-scripts flow for asap7, the
-adapter from `syn/config.mk` and `syn/constraints.sdc` and the arbiter from
-the files of the same names in `syn/arb/`. The two layouts run one after the
-other. Until the clock tree is built, the port delays count from an ideal
+`BLOCK=arb` or `BLOCK=axb` takes one of them. `make pnr` synthesizes each
+block and lays it out whole, not unit by unit, in the stock
+OpenROAD-flow-scripts flow for asap7, the adapter from `syn/config.mk` and
+`syn/constraints.sdc`, and the arbiter and the bridge from the files of the
+same names in `syn/arb/` and `syn/axb/`. The layouts run one after the
+other. Every input is driven through a BUFx2 and every output is loaded
+with 4 fF. Until the clock tree is built, the port delays count from an ideal
 virtual clock. From then on they count from the clock's arrival at the
 register of median insertion delay (`syn/port_delays.tcl`), so at each corner
 the blocks on either side are taken to launch and sample through a tree like
@@ -302,10 +309,12 @@ unreadable line or a missed figure. The equivalence checks are a target of
 their own and take the routed netlists that the last `make pnr` left.
 `make gls` runs the synthesized netlists from X with the platform's cell
 models and the project's macro model, leaving out the bound checkers because
-they bind into units that the flat netlist lacks. Here the flow took about seven
-minutes on six cores for the adapter and three for the arbiter, the two
-equivalence checks one minute together, and the gate-level runs of both
-blocks about seven minutes on a machine busy with other simulations.
+they bind into units that the flat netlist lacks. Here, on a machine busy
+with other runs, the flow's stages after synthesis took 203 s on six cores
+for the adapter, 89 s for the arbiter and 559 s for the bridge, the
+equivalence checks about one minute for the adapter and the arbiter and
+twelve for the bridge, and the gate-level runs, synthesis included, about
+eight minutes for the adapter, five for the arbiter and one for the bridge.
 
 The simulator, synthesis, the router and the equivalence checker are reached
 only through `tools/`, whose `README.rst` lists the tools, their versions and
