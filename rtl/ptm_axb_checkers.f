@@ -8,3 +8,6 @@ rtl/check/ptm_axb_cpl_rx_checker.sv
 rtl/check/ptm_axb_ib_read_checker.sv
 rtl/check/ptm_axb_ib_write_checker.sv
 rtl/check/ptm_axb_wait_fifo_checker.sv
+formal/axb/ptm_axb_tx_order_sva.sv
+formal/axb/ptm_axb_ib_write_order_sva.sv
+formal/axb/ptm_axb_ib_read_order_sva.sv
