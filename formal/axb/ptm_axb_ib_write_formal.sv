@@ -159,30 +159,25 @@ module ptm_axb_ib_write_formal
   // Invariants that make the property inductive. An AW shown for the first cycle was issued at
   // the edge before, so it is counted in outstanding and not yet in owed, and the AW address
   // and last_window are loaded from the same record.
-  logic aw_fresh;
-
-  assign aw_fresh = m_axi_awvalid && !aw_held;
-
   outstanding_count :
   assert property (@(posedge clk) !rst_n
-                   || (OWED_W'(u_ib_write.outstanding) == owed + OWED_W'(aw_fresh)));
+                   || (OWED_W'(u_ib_write.outstanding) == owed + OWED_W'(aw_new)));
 
   outstanding_cap :
   assert property (@(posedge clk) !rst_n || ((u_ib_write.outstanding <= 7'd64)
                                           && (owed <= OWED_W'(64))));
 
   window_kept :
-  assert property (@(posedge clk) !rst_n || !any_shown || aw_fresh
+  assert property (@(posedge clk) !rst_n || !any_shown || aw_new
                    || (u_ib_write.last_window == WIN_W'(previous_window)));
 
   window_loaded :
-  assert property (@(posedge clk) !rst_n || !(any_shown || aw_fresh)
+  assert property (@(posedge clk) !rst_n || !(any_shown || aw_new)
                    || (u_ib_write.last_window == WIN_W'(aw_window)));
 
   // Every queued record has its window in its address too. A record is its session, its start
   // pointer (11 bits) and the write fields, with the window at the bottom of those.
   localparam int RECORD_PTR_W = $clog2(IB_POSTED_ENTRIES);
-
   localparam int RECORD_WINDOW = 12;
   localparam int RECORD_ADDR = RECORD_WINDOW + WIN_W + 4 + 4 + LEN_W;
 
