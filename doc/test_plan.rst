@@ -49,6 +49,64 @@ as concurrent assertions bound into ``ptm_stack_arb``
 (``formal/arb/*_sva.sv``). ``make model`` also runs the Murphi model of the
 per-stack ACTIVE and RESET handshake.
 
+For the PCIe-to-AXI bridge, ``make formal`` runs three proofs of its
+ordering rules. The transmit proof places the transmit arbiter behind three
+class queues of two TLPs each, built as the bridge's sources are (the NP and
+Cpl queues are wait FIFOs counting ``p_sent``). TLPs of one or two beats are
+numbered in their headers and data, and the credit limits, ``tl_tx_ready``
+and the link are free. The proof shows that beats leave ``tl_tx`` in the
+order taken, each once, and are cut only at a link drop. It also shows that
+NP, and Cpl without RO, start only once clear of earlier P, that every start
+has its credits, and that an eligible head with credits starts after at most
+one TLP of each other class and never waits on a free bus. The queue order
+itself is proved up to the arbiter's take: each class keeps its own order,
+every TLP is taken once, and an NP or a Cpl without RO is taken only after
+every P queued before it. Seen directly on ``tl_tx``, that order is checked
+to a bounded depth.
+
+The two inbound proofs keep only the ordering gates of their units. The
+write proof commits one-DW writes to windows 0 and 1 and shows that an AW to
+another window than the AW before it is shown only once every earlier AW has
+its B. The full flag of the W job queue is left free, so the line buffer and
+the W path are not part of it. The read proof queues requests of every kind
+behind up to 96 pending posted writes (the posted buffer's 32 records and
+64 outstanding writes). It shows that the AR of a read is shown only once
+every write that arrived before it is done. Buffer space and job slots are
+left free, so the R path and the completions are not part of it. Invariants
+over the queue entries, written in the harnesses with hierarchical names,
+let the gate proofs and the queue order close by induction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Run
+     - Property
+     - Method
+   * - ``axb_tx_arb``
+     - take order to ``tl_tx``, cuts, eligibility, credits, round-robin
+       bound
+     - unbounded, abc pdr
+   * - ``axb_tx_arb``
+     - queue order up to the take
+     - unbounded, 4-step induction
+   * - ``axb_tx_arb``
+     - queue order on ``tl_tx``
+     - bounded, 10 cycles (abc bmc3)
+   * - ``axb_ib_write``
+     - window gate on AW
+     - unbounded, 3-step induction
+   * - ``axb_ib_read``
+     - read ordering gate on AR
+     - unbounded, 2-step induction
+
+Each of these properties also runs in every bridge simulation, as concurrent
+assertions bound into ``ptm_axb_tx_arb``, ``ptm_axb_ib_write`` and
+``ptm_axb_ib_read`` (``formal/axb/*_sva.sv``). There the queue order of the
+transmit proof is seen at the arbiter as ``p_clear`` at the take, and the
+gates follow each request's window and posted count from the unit's request
+port.
+
 
 Cover points
 ------------
