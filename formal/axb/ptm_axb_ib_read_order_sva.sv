@@ -23,32 +23,32 @@ module ptm_axb_ib_read_order_sva
   // Requests in arrival order, each with the posted writes ahead of it that are not yet done.
   // Requests other than reads leave without an AR, so an AR belongs to the oldest read, and
   // every request while the link is down is discarded.
-  ptm_np_kind_e               kind       [ENTRIES];
-  logic         [SEQ_W-1:0] ahead      [ENTRIES];
-  logic         [PTR_W-1:0] head;
-  logic         [PTR_W-1:0] tail;
+  ptm_np_kind_e               kind        [ENTRIES];
+  logic         [  SEQ_W-1:0] ahead       [ENTRIES];
+  logic         [  PTR_W-1:0] head;
+  logic         [  PTR_W-1:0] tail;
   logic         [COUNT_W-1:0] count;
-  logic         [SEQ_W-1:0] done_before;
-  logic                     done_step;
-  logic                     ar_held;
-  logic                     ar_new;
-  logic                     ar_found;
-  logic         [PTR_W-1:0] ar_index;
+  logic         [  SEQ_W-1:0] done_before;
+  logic                       done_step;
+  logic                       ar_held;
+  logic                       ar_new;
+  logic                       ar_found;
+  logic         [  PTR_W-1:0] ar_index;
   logic         [COUNT_W-1:0] ar_skipped;
-  logic         [SEQ_W-1:0] push_ahead;
+  logic         [  SEQ_W-1:0] push_ahead;
 
   assign done_step = rst_n && (posted_done != done_before);
   assign ar_new = m_axi_arvalid && !ar_held;
   assign push_ahead = np_seq - posted_done;
 
   always_comb begin
-    ar_found = 1'b0;
-    ar_index = head;
+    ar_found   = 1'b0;
+    ar_index   = head;
     ar_skipped = '0;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
       if ((COUNT_W'(i) < count) && (kind[head+PTR_W'(i)] == NP_READ)) begin
-        ar_found = 1'b1;
-        ar_index = head + PTR_W'(i);
+        ar_found   = 1'b1;
+        ar_index   = head + PTR_W'(i);
         ar_skipped = COUNT_W'(i);
       end
     end
@@ -85,8 +85,8 @@ module ptm_axb_ib_read_order_sva
     end
   end
 
-  logic             push_ok;
-  logic             gate_ok;
+  logic push_ok;
+  logic gate_ok;
 
   assign push_ok = !np_push || ((count < COUNT_W'(ENTRIES)) && !push_ahead[SEQ_W-1]);
   assign gate_ok = !ar_new || (ar_found && (ahead[ar_index] == '0));
@@ -105,13 +105,7 @@ module ptm_axb_ib_read_order_sva
   // An AR goes out only once every posted write that arrived before its read has its B.
   ib_read_gate :
   assert property (gate_ok)
-  else
-    $error(
-        "AR with %0d posted writes ahead of its read not done",
-        $sampled(
-            ahead[ar_index]
-        )
-    );
+  else $error("AR with %0d posted writes ahead of its read not done", $sampled(ahead[ar_index]));
 `endif
 
 endmodule

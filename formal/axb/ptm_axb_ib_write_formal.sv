@@ -5,13 +5,13 @@ module ptm_axb_ib_write_formal
     input logic clk,
 
     // free inputs, constrained below
-    input logic             link_choice,
-    input logic             commit_choice,
-    input logic             window_choice,
-    input logic             m_axi_awready,
-    input logic             m_axi_wready,
-    input logic             m_axi_bvalid,
-    input logic [      1:0] m_axi_bresp
+    input logic       link_choice,
+    input logic       commit_choice,
+    input logic       window_choice,
+    input logic       m_axi_awready,
+    input logic       m_axi_wready,
+    input logic       m_axi_bvalid,
+    input logic [1:0] m_axi_bresp
 );
 
   localparam int OWED_W = 8;

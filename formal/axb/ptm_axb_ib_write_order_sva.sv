@@ -23,7 +23,7 @@ module ptm_axb_ib_write_order_sva
 
   // Windows of the committed writes in order. At a link drop every write not yet shown on AW is
   // marked stale, and the stale ones are skipped ahead of the next AW, as the unit skips them.
-  logic [  WIN_W-1:0] window      [RECORDS];
+  logic [  WIN_W-1:0] window         [RECORDS];
   logic [  PTR_W-1:0] head;
   logic [  PTR_W-1:0] tail;
   logic [COUNT_W-1:0] count;
@@ -85,8 +85,7 @@ module ptm_axb_ib_write_order_sva
 
   assign record_ok = (!commit || (count_after_aw < COUNT_W'(RECORDS)))
       && (!aw_new || (count > stale));
-  assign window_ok = !aw_new || !any_shown || (aw_window == previous_window)
-      || (shown == answered);
+  assign window_ok = !aw_new || !any_shown || (aw_window == previous_window) || (shown == answered);
 
 `ifndef FORMAL
   default clocking @(posedge clk);

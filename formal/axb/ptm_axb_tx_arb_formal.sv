@@ -38,12 +38,12 @@ module ptm_axb_tx_arb_formal
   typedef logic [P_W-1:0] p_num_t;
 
   typedef struct packed {
-    num_t       number;
-    logic       session;
-    logic       payload;
-    logic       long;
-    logic       ro;
-    p_num_t     p_before;
+    num_t   number;
+    logic   session;
+    logic   payload;
+    logic   long;
+    logic   ro;
+    p_num_t p_before;
   } entry_t;
 
   typedef struct packed {
@@ -187,9 +187,9 @@ module ptm_axb_tx_arb_formal
 
     always_ff @(posedge clk) begin
       if (init) begin
-        pushed[c]       <= '0;
-        busy[c]         <= 1'b0;
-        draining[c]     <= 1'b0;
+        pushed[c]   <= '0;
+        busy[c]     <= 1'b0;
+        draining[c] <= 1'b0;
       end else begin
         if (push[c]) pushed[c] <= pushed[c] + 1'b1;
         draining[c] <= flush_mode[c] && (level[c] > 2'd1);
@@ -327,7 +327,7 @@ module ptm_axb_tx_arb_formal
         taken[c]   <= '0;
         decided[c] <= '0;
       end else begin
-        taken[c] <= taken[c] + P_W'(take_sop[c]) + P_W'(discard[c]);
+        taken[c]   <= taken[c] + P_W'(take_sop[c]) + P_W'(discard[c]);
         decided[c] <= decided[c] + P_W'(class_sent[c]) + P_W'(withdrawn[c]) + P_W'(discard[c]);
       end
     end
@@ -397,8 +397,8 @@ module ptm_axb_tx_arb_formal
   logic [CLASSES-1:0] stale;
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_lemma
-    entry_t             slot        [DEPTH];
-    logic   [SEQ_W-1:0] slot_seq    [DEPTH];
+    entry_t             slot         [DEPTH];
+    logic   [SEQ_W-1:0] slot_seq     [DEPTH];
     logic   [DEPTH-1:0] live;
     logic   [DEPTH-1:0] slot_ok;
     logic   [DEPTH-1:0] slot_reached;

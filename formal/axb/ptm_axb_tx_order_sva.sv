@@ -55,10 +55,10 @@ module ptm_axb_tx_order_sva
   } beat_t;
 
   // beats and sops taken from the sources
-  logic [CLASSES-1:0] take;
-  logic [CLASSES-1:0] start;
-  logic               take_any;
-  beat_t              taken;
+  logic  [CLASSES-1:0] take;
+  logic  [CLASSES-1:0] start;
+  logic                take_any;
+  beat_t               taken;
 
   assign take = src_valid & src_ready;
   assign start = take & src_sop;
@@ -143,30 +143,30 @@ module ptm_axb_tx_order_sva
 
   // Shadow of the beats taken and not yet sent. At the edge after a link drop the beats from the
   // first sop not yet sent are cut, and the rest of a TLP cut that way is taken and dropped.
-  beat_t               held        [HELD];
-  logic  [ HELD_W-1:0] held_count;
-  logic                drop_rest;
-  beat_t               held_next   [HELD];
-  logic  [ HELD_W-1:0] count_next;
-  logic                drop_next;
-  logic                cut_open;
-  logic  [        1:0] cut_class   [CLASSES];
-  logic                sent;
-  logic                overflow;
+  beat_t              held       [   HELD];
+  logic  [HELD_W-1:0] held_count;
+  logic               drop_rest;
+  beat_t              held_next  [   HELD];
+  logic  [HELD_W-1:0] count_next;
+  logic               drop_next;
+  logic               cut_open;
+  logic  [       1:0] cut_class  [CLASSES];
+  logic               sent;
+  logic               overflow;
 
   assign sent = tl_tx_valid && tl_tx_ready;
 
   always_comb begin
-    held_next = held;
+    held_next  = held;
     count_next = held_count;
-    drop_next = drop_rest;
-    cut_open = 1'b0;
-    cut_class = '{default: '0};
-    overflow = 1'b0;
+    drop_next  = drop_rest;
+    cut_open   = 1'b0;
+    cut_class  = '{default: '0};
+    overflow   = 1'b0;
 
     if (sent && (held_count != '0)) begin
       held_next[0] = held[1];
-      count_next = count_next - 1'b1;
+      count_next   = count_next - 1'b1;
     end
 
     if (link_drop) begin
@@ -213,7 +213,7 @@ module ptm_axb_tx_order_sva
   logic [CLASSES-1:0] eligible;
   logic [CLASSES-1:0] candidate;
   logic               bus_free;
-  logic [ WAIT_W-1:0] waits      [CLASSES];
+  logic [ WAIT_W-1:0] waits     [CLASSES];
 
   assign eligible[CLASS_P] = 1'b1;
   assign eligible[CLASS_NP] = src_p_clear[CLASS_NP];
