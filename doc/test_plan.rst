@@ -58,7 +58,7 @@ and the link are free. The proof shows that beats leave ``tl_tx`` in the
 order taken, each once, and are cut only at a link drop. It also shows that
 NP, and Cpl without RO, start only once clear of earlier P, that every start
 has its credits, and that an eligible head with credits starts after at most
-one TLP of each other class and never waits on a free bus. The queue order
+two TLPs of the other classes and never waits on a free bus. The queue order
 itself is proved up to the arbiter's take: each class keeps its own order,
 every TLP is taken once, and an NP or a Cpl without RO is taken only after
 every P queued before it. Seen directly on ``tl_tx``, that order is checked
