@@ -198,7 +198,7 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | RDI-to-FDI latency per beat, no replay | at most 6 cycles | 4 | `make test TEST=latency` |
 | Accepted Update_FC on the wire | within two flits | `DLLP_W` 16: none of 8,060 took more than two flits, at most 2. `DLLP_W` 32: 18 of 8,061 took a third flit, at most 3, so the target is missed there (see the known issues) | `make test TEST=throughput`, `TEST=throughput_w32` |
 | Line and branch coverage of `rtl/core` and `rtl/lib` | 90% each | 99.9% lines, 98.9% branches | `make coverage` |
-| Cover points of the test plan | every row hit by the tests it names | the adapter's 91 rows, all hit by the tests they name; 165 cover properties of both blocks, all hit | `make coverage` |
+| Cover points of the test plan | every row hit by the tests it names | the adapter's 98 rows, all hit by the tests they name; 173 cover properties of both blocks, all hit | `make coverage` |
 | Replay ordering at 4 entries and 3-bit sequences | proved | proved unbounded (abc pdr) | `make formal` |
 | Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 411,699 states, 113 s and 167 s on a machine busy with other runs | `make model` |
 | Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
@@ -229,8 +229,8 @@ the cycle it is on the other.
 | The same while stack 1 is disabled and re-enabled at one end | stack 0 at least 85% | stack 0 103.9% A to B and 100.4% B to A (it takes stack 1's share while stack 1 is off), seed 3 | `make test TEST=stack_storm_toggle SEED=3 BER=1e-3 RTT=100` |
 | Planted one-line faults in the arbiter (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 30 of 30 caught | `make mutants` |
 | Port ownership, per-stack order and start bound of the flit path; DLLP queue order | proved | proved unbounded (abc pdr) at 40-bit flit beats and 16-bit DLLP beats, every weight pair 1 to 15; the queue checker's freshness forms bounded at depth 20 | `make formal` |
-| Line and branch coverage of `rtl/arb` | 90% each | 99.8% lines (446 of 447), 99.5% branches (195 of 196); one exclusion with its reason | `make coverage` |
-| Cover points of the arbiter's test plan rows | every row hit by the tests it names | 64 rows on 58 cover points, all hit by the tests they name | `make coverage` |
+| Line and branch coverage of `rtl/arb` | 90% each | 99.8% lines (443 of 444), 99.5% branches (195 of 196); one exclusion with its reason | `make coverage` |
+| Cover points of the arbiter's test plan rows | every row hit by the tests it names | 65 rows on 59 cover points, all hit by the tests they name | `make coverage` |
 | Per-stack handshake model | no error, under five minutes | no error, 3,957,244 states, 25 s | `make model` |
 | Whole arbiter synthesized for the ASAP7 slow corner | 2.78 ns | 52,339 cells (14,488 registers, no macros), met with 167 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth BLOCK=arb` |
 | Layout of the whole arbiter: cells and area | core at most 75% full after repair | 61,120 standard cells, 31 of them hold buffers (tap and fill cells not counted), 8,374.7 µm² of cells and taps in an 11,687.3 µm² core, 71.7% utilization | `make pnr BLOCK=arb` |
