@@ -11,3 +11,5 @@ rtl/check/ptm_axb_wait_fifo_checker.sv
 formal/axb/ptm_axb_tx_order_sva.sv
 formal/axb/ptm_axb_ib_write_order_sva.sv
 formal/axb/ptm_axb_ib_read_order_sva.sv
+formal/axb/ptm_axb_tags_sva.sv
+formal/axb/ptm_axb_space_sva.sv
