@@ -68,11 +68,13 @@ coverage:
 model:
 	model/run.sh
 
-# Proofs of the retry unit's replay order and of the arbiter's flit and DLLP paths. The three
+# Proofs of the retry unit's replay order and of the arbiter's flit and DLLP paths. They
 # run side by side, each into its own log, and any run that does not pass fails the target.
 FORMAL_RUNS := retry:formal/retry/retry.sby arb_flit:formal/arb/flit.sby arb_dllp:formal/arb/dllp.sby
 # the bridge's transmit order and its two inbound ordering gates
 FORMAL_RUNS += axb_tx_arb:formal/axb/tx_arb.sby axb_ib_write:formal/axb/ib_write.sby axb_ib_read:formal/axb/ib_read.sby
+# the bridge's outbound read tags, AR lines and completion buffer space
+FORMAL_RUNS += axb_tags:formal/axb/tags.sby axb_ar_lines:formal/axb/ar_lines.sby axb_space:formal/axb/space.sby
 
 formal:
 	@mkdir -p $(BUILD)/formal
