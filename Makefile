@@ -68,8 +68,9 @@ coverage:
 model:
 	model/run.sh
 
-# Proofs of the retry unit's replay order and of the arbiter's flit and DLLP paths. They
-# run side by side, each into its own log, and any run that does not pass fails the target.
+# Proofs of the retry unit's replay order, the arbiter's flit and DLLP paths and the bridge's
+# ordering, tags and buffer space. They run side by side, each into its own log, and any run
+# that does not pass fails the target.
 FORMAL_RUNS := retry:formal/retry/retry.sby arb_flit:formal/arb/flit.sby arb_dllp:formal/arb/dllp.sby
 # the bridge's transmit order and its two inbound ordering gates
 FORMAL_RUNS += axb_tx_arb:formal/axb/tx_arb.sby axb_ib_write:formal/axb/ib_write.sby axb_ib_read:formal/axb/ib_read.sby

@@ -272,7 +272,7 @@ make lint      # Verilator -Wall and slang, DLLP_W 16 and 32
 make test      # the adapter's top-level and unit lists, the arbiter's and the bridge's standalone and looped lists
 make elab      # synthesis lint: no latch, loop, undriven or multiply driven net
 make coverage  # line and branch coverage in Verilator
-make formal    # replay-ordering proof and the arbiter's flit and DLLP proofs
+make formal    # replay-ordering proof, the arbiter's flit and DLLP proofs, the bridge's order, tag and buffer proofs
 make model     # the four Murphi protocol models (outside CI)
 make synth     # synthesis of the adapter, the arbiter and the bridge at the slow corner (outside CI)
 make pnr       # layout of the whole adapter, then of the whole arbiter, at both corners (outside CI)
@@ -326,7 +326,7 @@ the step each one runs.
 |---|---|
 | `rtl/` | packages, interfaces, the adapter's units (`core/`), the arbiter's units (`arb/`), the bridge's units (`axb/`), library blocks, bound checkers, file lists |
 | `dv/` | C reference models, the adapter's looped testbench and unit testbenches, the arbiter's standalone (`arb/`) and looped-system (`sys/`) testbenches, the bridge's standalone (`axb/`) and looped (`axbloop/`) testbenches, gate-level benches, test lists, coverage, mutant and gate-level scripts |
-| `formal/` | replay-ordering proof of the retry unit, flit-path and DLLP-queue proofs of the arbiter |
+| `formal/` | replay-ordering proof of the retry unit, flit-path and DLLP-queue proofs of the arbiter, order, gate, tag and buffer proofs of the bridge |
 | `model/` | Murphi models of the link protocol, the transmit pipeline, the arbiter's per-stack handshake and the bridge's ordering |
 | `doc/` | specification, architecture, design review, test plan, known issues |
 | `sw/` | C register headers of the adapter, the arbiter and the bridge |
