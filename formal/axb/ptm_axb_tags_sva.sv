@@ -1,7 +1,10 @@
 // Hand-out, retirement, timeout and quarantine of outbound read tags, seen from the table ports
 module ptm_axb_tags_sva
-  import ptm_axb_pkg::*;
-(
+  import ptm_axb_pkg::CPL_TIMEOUT_W;
+#(
+    parameter int TAGS  = ptm_axb_pkg::TAGS,
+    parameter int TAG_W = $clog2(TAGS)
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic [CPL_TIMEOUT_W-1:0] cpl_timeout,
@@ -161,7 +164,9 @@ module ptm_axb_tags_sva
 
 endmodule
 
-bind ptm_axb_cpl_tags ptm_axb_tags_sva u_tags_sva (
+bind ptm_axb_cpl_tags ptm_axb_tags_sva #(
+    .TAGS(TAGS)
+) u_tags_sva (
     .clk              (clk),
     .rst_n            (rst_n),
     .cpl_timeout      (cpl_timeout),

@@ -4,8 +4,10 @@
 // A sent tag times out at the second tick after its MRd left and is quarantined until the
 // next tick, until the period is written to 0, or until link down.
 module ptm_axb_cpl_tags
-  import ptm_axb_pkg::*;
+  import ptm_axb_pkg::CPL_TIMEOUT_W;
 #(
+    parameter int TAGS   = ptm_axb_pkg::TAGS,
+    parameter int TAG_W  = $clog2(TAGS),
     parameter int SLOT_W = 5
 ) (
     input logic clk,
