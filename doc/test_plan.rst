@@ -107,42 +107,77 @@ transmit proof is seen at the arbiter as ``p_clear`` at the take, and the
 gates follow each request's window and posted count from the unit's request
 port.
 
-For the bridge's outbound reads, ``make formal`` runs three proofs at full
-size, because the 32 tags and the 256-line completion buffer are package
-constants. The tag proof takes the tag table (``ptm_axb_cpl_tags``) alone with
-its inputs free, except that a tag is taken only from a non-empty list while
-the link is live, each MRd is sent at most once and the timeout period changes
-only with its write strobe. It checks the unit against a reference built from
-the specification: a tag is handed out only while free, so never twice and
-never from quarantine, it stays outstanding until exactly one of its final or
-error completion, its timeout and a link down retires it, it times out at the
+For the bridge's outbound reads, ``make formal`` runs three proofs. The tag
+proof takes the tag table (``ptm_axb_cpl_tags``) alone with its inputs free,
+except that a tag is taken only from a non-empty list while the link is live,
+each MRd is sent at most once and the timeout period changes only with its
+write strobe. It checks the unit against a reference built from the
+specification: a tag is handed out only while free, so never twice and never
+from quarantine, it stays outstanding until exactly one of its final or error
+completion, its timeout and a link down retires it, it times out at the
 second tick after its MRd was sent, it stays quarantined until the next tick,
 a period of 0 or a link down, and the head of the free list is the tag that
-has been free longest. The AR lines proof takes outbound reads
-(``ptm_axb_ob_read``) with free AR, registers and link, and shows that every
-descriptor handed to completion receive starts at ``space_base`` and, for a
-good burst, covers exactly the lines from its first byte to its last within
-the free lines. An erroneous burst reserves none. The space proof takes
-completion receive (``ptm_axb_cpl_rx``) with descriptors of that form and free
-MRds, completions, posted count and R ready. It follows one line, picked
-freely, and shows that no region covers a reserved line, that a line is freed
-only while reserved, and that each burst has freed exactly its own region when
-its last beat leaves on R. The MRds are free there, so where completion data
-lands is checked only in simulation (the completion receive checker).
+has been free longest.
 
-The AR lines proof is unbounded (abc pdr). The tag proof is bounded, because
-pdr did not close it in 15 minutes, nor in about ten minutes with lemmas on
-the age matrix and the tag states, and the space proof is bounded as well. The
-tag proof runs to a depth of 22 cycles and the space proof to 12 cycles (abc
-bmc3), each in under four minutes on one core. Within 12 cycles a freed line
-is reserved again and a region wraps past the top of the buffer, as the cover
-tasks show. A tag is handed out again only after the other 31 tags, which
-takes more than 22 cycles, so the tag proof never reaches a second hand-out of
-one tag. That case is left to simulation, where the random bridge tests hand
-out every tag many times. The tag and region properties run there as
-concurrent assertions bound into ``ptm_axb_cpl_tags`` and ``ptm_axb_cpl_rx``
-(``formal/axb/*_sva.sv``), beside the completion receive checker's own line
-assertions.
+The number of tags is a parameter of the table (``TAGS``, 32 in the bridge).
+We prove the tag properties unbounded at 4 tags, where every tag comes round
+again within a few cycles. The cover task shows, within 7 cycles, a second
+hand-out of one tag, a tag handed out again after its timeout and quarantine,
+a completion for a quarantined tag (which must leave it quarantined) and a
+final completion in the cycle its own request times out. Because pdr does not
+close a relation between two 24-bit counts, the tag proof keeps the period
+below 16 cycles. No case of the tags is lost by this, because they see the
+timer only through its tick and a period of 0, and rewriting the period holds
+off the next tick for as long as the proof likes. The tick itself is proved
+on its own at the full 24 bits against the reference count, by induction over
+the two counts being equal and below the period. The bridge's own 32 tags are
+checked to a bounded depth. That run reaches the tags up to about 20, but no
+second hand-out of one tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Task of ``axb_tags``
+     - Size and scope
+     - Method
+   * - ``prove``
+     - 4 tags, periods below 16
+     - unbounded, abc pdr
+   * - ``timer``
+     - the tick, 24-bit period
+     - unbounded, 2-step induction
+   * - ``full``
+     - 32 tags, periods below 16
+     - bounded, 22 cycles (abc bmc3)
+   * - ``cover``
+     - 4 tags
+     - reached within 12 cycles
+
+The four tasks take about two minutes on one core, nearly all of it in the
+32-tag run.
+
+The AR lines proof takes outbound reads (``ptm_axb_ob_read``) with free AR,
+registers and link, and shows that every descriptor handed to completion
+receive starts at ``space_base`` and, for a good burst, covers exactly the
+lines from its first byte to its last within the free lines. An erroneous
+burst reserves none. The space proof takes completion receive
+(``ptm_axb_cpl_rx``) with descriptors of that form and free MRds,
+completions, posted count and R ready. It follows one line, picked freely,
+and shows that no region covers a reserved line, that a line is freed only
+while reserved, and that each burst has freed exactly its own region when its
+last beat leaves on R. The MRds are free there, so where completion data
+lands is checked only in simulation (the completion receive checker). Both
+run at full size, because the 256-line completion buffer is a package
+constant.
+
+The AR lines proof is unbounded (abc pdr). The space proof is bounded, to a
+depth of 12 cycles (abc bmc3), in under four minutes on one core. Within 12
+cycles a freed line is reserved again and a region wraps past the top of the
+buffer, as its cover task shows. The tag and region properties also run in
+every bridge simulation at the full 32 tags, as concurrent assertions bound
+into ``ptm_axb_cpl_tags`` and ``ptm_axb_cpl_rx`` (``formal/axb/*_sva.sv``),
+beside the completion receive checker's own line assertions.
 
 
 Cover points

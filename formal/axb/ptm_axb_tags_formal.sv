@@ -1,7 +1,10 @@
-// Proof harness for the outbound read tag table at its full 32 tags
+// Proof harness for the outbound read tag table
 module ptm_axb_tags_formal
-  import ptm_axb_pkg::*;
-(
+  import ptm_axb_pkg::CPL_TIMEOUT_W;
+#(
+    parameter int TAGS  = ptm_axb_pkg::TAGS,
+    parameter int TAG_W = $clog2(TAGS)
+) (
     input logic clk,
 
     // free inputs, constrained below
@@ -36,6 +39,7 @@ module ptm_axb_tags_formal
   logic [TAG_W-1:0] tag_slot    [TAGS];
 
   ptm_axb_cpl_tags #(
+      .TAGS  (TAGS),
       .SLOT_W(TAG_W)
   ) u_tags (
       .clk              (clk),
@@ -95,6 +99,11 @@ module ptm_axb_tags_formal
 
   always_ff @(posedge clk) timeout_q <= cpl_timeout;
   always_comb if (rst_n && cpl_timeout != timeout_q) assume (cpl_timeout_write);
+
+  // Periods stay below 16 because pdr does not relate two 24-bit counts. The tags see the timer
+  // only through its tick and a period of 0, and rewriting the period can hold off any tick, so
+  // every tick pattern is still reached. The tick itself is proven at full width on its own.
+  always_comb assume (cpl_timeout < CPL_TIMEOUT_W'(16));
 
   // Completion receive takes the head only while the list has one and the link is live.
   always_comb if (take) assume (head_valid && !link_drop);
@@ -219,12 +228,33 @@ module ptm_axb_tags_formal
   end
 
   // reachability
+  logic [TAGS-1:0] handed_out;
+  logic [TAGS-1:0] expired;
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      handed_out <= '0;
+      expired <= '0;
+    end else begin
+      handed_out <= handed_out | ref_taken;
+      expired <= (expired | expire) & ~ref_taken;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
+      // a tag handed out a second time
+      cover (take && handed_out[head_tag]);
+      // a tag handed out again after its timeout and quarantine
+      cover (take && expired[head_tag] && cpl_timeout != '0);
+      // a completion for a quarantined tag, which must leave it quarantined
+      cover (retire && quarantined[retire_tag] && !link_drop && !ref_tick);
+      // a final completion in the cycle its own request times out
+      cover (retire && expire[retire_tag] && !link_drop);
+      // a final completion and another tag's timeout in the same tick cycle
+      cover (retire && outstanding[retire_tag] && expire != '0 && !expire[retire_tag]);
       // a quarantined tag returns to the list at the next tick
       cover (ref_tick && !link_drop && quarantined != '0);
-      // a final completion and a timeout in the same tick cycle
-      cover (retire && outstanding[retire_tag] && expire != '0 && !expire[retire_tag]);
       // a link drop returns two quarantined tags and an outstanding one together
       cover (link_drop && $countones(quarantined) >= 2 && outstanding != '0);
       // a tag returned by its final completion is handed out after an older free tag
