@@ -351,10 +351,17 @@ Not done yet
   and cover points. ``make coverage`` covers the adapter and the arbiter
   only. A Verilator build of the standalone bench finishes only at ``-O0``
   and takes about five minutes, because its top becomes one 42 MB C++ file.
-* Proofs. The checkers hold the ordering invariants as concurrent SVA and
-  run in every simulation, but ``make formal`` has no bridge proof yet. The
-  transmit arbiter's checker passed a 14-step bounded proof in a harness
-  that is not in the repository.
+* Unbounded proofs of the bridge's whole units. The proofs in ``make
+  formal`` leave these parts to simulation. The queue order of the transmit
+  arbiter is proved unbounded up to its take and, seen on ``tl_tx``, only to
+  a depth of 10 cycles. The completion buffer space proof is bounded at 12
+  cycles and leaves the MRds free, so where completion data lands is
+  checked only by the completion receive checker. The tag table is proved
+  unbounded at 4 tags with timeout periods below 16 cycles, and at its own
+  size of 32 tags only to a depth of 22 cycles, which never reaches a
+  second hand-out of one tag. The inbound write proof leaves the W path and
+  the line buffer out, and the read proof leaves buffer space and job slots
+  free.
 
 Design
 ~~~~~~
