@@ -77,55 +77,33 @@ module ptm_axb_tx_order_sva
     end
   end
 
-  // credits by PCIe's rule, from limits registered as tl_link_up is
-  logic [ FC_HDR_W-1:0] header_limit    [CLASSES];
-  logic [FC_DATA_W-1:0] data_limit      [CLASSES];
-  logic [  CLASSES-1:0] header_infinite;
-  logic [  CLASSES-1:0] data_infinite;
-  logic [ FC_HDR_W-1:0] header_used     [CLASSES];
-  logic [FC_DATA_W-1:0] data_used       [CLASSES];
-  logic [FC_DATA_W-1:0] data_needed     [CLASSES];
+  // credits, with the data each head's dcredits asks for, as the arbiter takes it
+  logic [FC_DATA_W-1:0] data_needed[CLASSES];
   logic [  CLASSES-1:0] credit_ok;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      header_limit <= '{default: '0};
-      data_limit <= '{default: '0};
-      header_infinite <= '0;
-      data_infinite <= '0;
-    end else begin
-      header_limit <= '{tl_tx_fc_ph, tl_tx_fc_nph, tl_tx_fc_cplh};
-      data_limit <= '{tl_tx_fc_pd, tl_tx_fc_npd, tl_tx_fc_cpld};
-      header_infinite <= {tl_tx_fc_inf[FC_CPLH], tl_tx_fc_inf[FC_NPH], tl_tx_fc_inf[FC_PH]};
-      data_infinite <= {tl_tx_fc_inf[FC_CPLD], tl_tx_fc_inf[FC_NPD], tl_tx_fc_inf[FC_PD]};
-    end
-  end
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      logic [ FC_HDR_W-1:0] header_left;
-      logic [FC_DATA_W-1:0] data_left;
       data_needed[c] = (c == CLASS_NP) ? '0 : FC_DATA_W'(src_dcredits[c]);
-      header_left = header_limit[c] - header_used[c] - FC_HDR_W'(1);
-      data_left = data_limit[c] - data_used[c] - data_needed[c];
-      credit_ok[c] = (header_infinite[c] || !header_left[FC_HDR_W-1]
-                      || (header_left[FC_HDR_W-2:0] == '0))
-          && (data_infinite[c] || (data_needed[c] == '0) || !data_left[FC_DATA_W-1]
-              || (data_left[FC_DATA_W-2:0] == '0));
     end
   end
 
-  for (genvar c = 0; c < CLASSES; c++) begin : g_used
-    always_ff @(posedge clk) begin
-      if (!rst_n || link_rise) begin
-        header_used[c] <= '0;
-        data_used[c]   <= '0;
-      end else if (start[c]) begin
-        header_used[c] <= header_used[c] + 1'b1;
-        data_used[c]   <= data_used[c] + data_needed[c];
-      end
-    end
-  end
+  ptm_axb_tx_credit_model #(
+      .CLASSES(CLASSES)
+  ) u_credits (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_rise    (link_rise),
+      .start        (start),
+      .data_needed  (data_needed),
+      .tl_tx_fc_ph  (tl_tx_fc_ph),
+      .tl_tx_fc_pd  (tl_tx_fc_pd),
+      .tl_tx_fc_nph (tl_tx_fc_nph),
+      .tl_tx_fc_npd (tl_tx_fc_npd),
+      .tl_tx_fc_cplh(tl_tx_fc_cplh),
+      .tl_tx_fc_cpld(tl_tx_fc_cpld),
+      .tl_tx_fc_inf (tl_tx_fc_inf),
+      .credit_ok    (credit_ok)
+  );
 
   // one TLP at a time, from the source side
   logic               in_tlp;

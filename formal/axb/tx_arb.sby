@@ -20,7 +20,7 @@ queue: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top ptm_axb_tx_arb_formal ptm_axb_pkg.sv ptm_axb_cfg_if.sv ptm_axb_event_if.sv ptm_axb_order_if.sv ptm_axb_tlp_if.sv ptm_axb_rdreq_if.sv ptm_axb_wait_fifo.sv ptm_axb_tx_arb.sv ptm_axb_tx_order_sva.sv ptm_axb_tx_arb_formal.sv
+read_slang -D FORMAL --top ptm_axb_tx_arb_formal ptm_axb_pkg.sv ptm_axb_cfg_if.sv ptm_axb_event_if.sv ptm_axb_order_if.sv ptm_axb_tlp_if.sv ptm_axb_rdreq_if.sv ptm_axb_wait_fifo.sv ptm_axb_tx_arb.sv ptm_axb_tx_credit_model.sv ptm_axb_tx_order_sva.sv ptm_axb_tx_arb_formal.sv
 prep -top ptm_axb_tx_arb_formal
 # The port properties close with pdr. The queue order up to the take closes by induction over
 # the queue slots, with the invariants in the harness. The order checked straight on tl_tx
@@ -38,5 +38,6 @@ rtl/if/ptm_axb_tlp_if.sv
 rtl/if/ptm_axb_rdreq_if.sv
 rtl/axb/ptm_axb_wait_fifo.sv
 rtl/axb/ptm_axb_tx_arb.sv
+rtl/check/ptm_axb_tx_credit_model.sv
 formal/axb/ptm_axb_tx_order_sva.sv
 formal/axb/ptm_axb_tx_arb_formal.sv

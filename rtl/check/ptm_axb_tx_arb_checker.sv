@@ -63,15 +63,6 @@ module ptm_axb_tx_arb_checker
     logic [DATA_W-1:0]  data;
   } entry_t;
 
-  function automatic logic room(input int width, input logic [FC_DATA_W-1:0] limit,
-                                input logic [FC_DATA_W-1:0] consumed,
-                                input logic [FC_DATA_W-1:0] needed);
-    logic [FC_DATA_W-1:0] left;
-    left = limit - consumed - needed;
-    left = left & FC_DATA_W'((1 << width) - 1);
-    return int'(left) <= 2 ** (width - 1);
-  endfunction
-
   function automatic logic [FC_DATA_W-1:0] payload_credits(input logic [HDR_W-1:0] hdr);
     if (!hdr_has_data(hdr)) return '0;
     return FC_DATA_W'(data_credits(hdr_length(hdr)));
@@ -105,53 +96,33 @@ module ptm_axb_tx_arb_checker
     end
   end
 
-  // credits as the rule gives them, from limits sampled one cycle late
-  logic [FC_DATA_W-1:0] header_limit[CLASSES];
-  logic [FC_DATA_W-1:0] data_limit[CLASSES];
-  logic [CLASSES-1:0] header_infinite;
-  logic [CLASSES-1:0] data_infinite;
-  logic [FC_DATA_W-1:0] header_used[CLASSES];
-  logic [FC_DATA_W-1:0] data_used[CLASSES];
-  logic [CLASSES-1:0] credit_ok;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      header_limit <= '{default: '0};
-      data_limit <= '{default: '0};
-      header_infinite <= '0;
-      data_infinite <= '0;
-    end else begin
-      header_limit[CLASS_P] <= FC_DATA_W'(tl_tx_fc_ph);
-      header_limit[CLASS_NP] <= FC_DATA_W'(tl_tx_fc_nph);
-      header_limit[CLASS_CPL] <= FC_DATA_W'(tl_tx_fc_cplh);
-      data_limit[CLASS_P] <= tl_tx_fc_pd;
-      data_limit[CLASS_NP] <= tl_tx_fc_npd;
-      data_limit[CLASS_CPL] <= tl_tx_fc_cpld;
-      header_infinite <= {tl_tx_fc_inf[FC_CPLH], tl_tx_fc_inf[FC_NPH], tl_tx_fc_inf[FC_PH]};
-      data_infinite <= {tl_tx_fc_inf[FC_CPLD], tl_tx_fc_inf[FC_NPD], tl_tx_fc_inf[FC_PD]};
-    end
-  end
+  // credits, with the data each head's Length asks for
+  logic [FC_DATA_W-1:0] data_needed[CLASSES];
+  logic [  CLASSES-1:0] credit_ok;
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      credit_ok[c] = (header_infinite[c] ||
-                      room(FC_HDR_W, header_limit[c], header_used[c], FC_DATA_W'(1))) &&
-          (data_infinite[c] || (c == CLASS_NP) || (payload_credits(src_hdr[c]) == '0) ||
-           room(FC_DATA_W, data_limit[c], data_used[c], payload_credits(src_hdr[c])));
+      data_needed[c] = (c == CLASS_NP) ? '0 : payload_credits(src_hdr[c]);
     end
   end
 
-  for (genvar c = 0; c < CLASSES; c++) begin : g_used
-    always_ff @(posedge clk) begin
-      if (!rst_n || link_rise) begin
-        header_used[c] <= '0;
-        data_used[c]   <= '0;
-      end else if (start[c]) begin
-        header_used[c] <= FC_DATA_W'(header_used[c] + 1'b1) & FC_DATA_W'(2 ** FC_HDR_W - 1);
-        if (c != CLASS_NP) data_used[c] <= data_used[c] + payload_credits(src_hdr[c]);
-      end
-    end
-  end
+  ptm_axb_tx_credit_model #(
+      .CLASSES(CLASSES)
+  ) u_credits (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .link_rise    (link_rise),
+      .start        (start),
+      .data_needed  (data_needed),
+      .tl_tx_fc_ph  (tl_tx_fc_ph),
+      .tl_tx_fc_pd  (tl_tx_fc_pd),
+      .tl_tx_fc_nph (tl_tx_fc_nph),
+      .tl_tx_fc_npd (tl_tx_fc_npd),
+      .tl_tx_fc_cplh(tl_tx_fc_cplh),
+      .tl_tx_fc_cpld(tl_tx_fc_cpld),
+      .tl_tx_fc_inf (tl_tx_fc_inf),
+      .credit_ok    (credit_ok)
+  );
 
   // eligibility as the sources state it
   // Whether p_clear itself is right is checked at the sources, which see each entry queued.
