@@ -36,10 +36,7 @@ module ptm_axb_ar_lines_formal
   always_ff @(posedge clk) init <= 1'b0;
   assign rst_n = !init;
 
-  //--------------------------------------------------------------------------
-  // Environment
-  //--------------------------------------------------------------------------
-
+  // environment
   logic link_up;
   logic link_drop;
 
@@ -117,10 +114,7 @@ module ptm_axb_ar_lines_formal
     tlp_np.ready = np_ready;
   end
 
-  //--------------------------------------------------------------------------
-  // Unit
-  //--------------------------------------------------------------------------
-
+  // unit
   ptm_axb_ob_read #(
       .AXI_ID_W(AXI_ID_W)
   ) u_ob_read (
@@ -141,10 +135,7 @@ module ptm_axb_ar_lines_formal
       .tlp          (tlp_np.src)
   );
 
-  //--------------------------------------------------------------------------
-  // Lines of a burst, from the specification
-  //--------------------------------------------------------------------------
-
+  // reference burst lines
   localparam int ADDR_W = 14;
 
   logic [ADDR_W-1:0] first_byte;
@@ -160,10 +151,7 @@ module ptm_axb_ar_lines_formal
   assign burst_lines = last_byte[ADDR_W-1:5] - first_byte[ADDR_W-1:5] + 1'b1;
   assign handover = rdreq.ar_valid && rdreq.ar_ready;
 
-  //--------------------------------------------------------------------------
-  // Properties
-  //--------------------------------------------------------------------------
-
+  // properties
   always_ff @(posedge clk) begin
     if (rst_n && handover) begin
       // a region starts at space_base

@@ -25,10 +25,7 @@ module ptm_axb_ib_read_formal
   always_ff @(posedge clk) init <= 1'b0;
   assign rst_n = !init;
 
-  //--------------------------------------------------------------------------
-  // Environment
-  //--------------------------------------------------------------------------
-
+  // environment
   logic link_up;
   logic link_drop;
   logic link_rise;
@@ -116,10 +113,7 @@ module ptm_axb_ib_read_formal
     np.entry.posted_seq = arrived;
   end
 
-  //--------------------------------------------------------------------------
-  // Unit
-  //--------------------------------------------------------------------------
-
+  // unit
   logic                  m_axi_arvalid;
   logic [AXI_ADDR_W-1:0] m_axi_araddr;
 
@@ -152,9 +146,7 @@ module ptm_axb_ib_read_formal
       .tlp          (tlp.src)
   );
 
-  //--------------------------------------------------------------------------
-  // Read ordering gate on AR
-  //--------------------------------------------------------------------------
+  // read ordering gate on AR
 
   // writes ahead of the tracked read that are not yet done
   logic [SEQ_W-1:0] writes_left;

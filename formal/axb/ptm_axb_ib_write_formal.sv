@@ -22,10 +22,7 @@ module ptm_axb_ib_write_formal
   always_ff @(posedge clk) init <= 1'b0;
   assign rst_n = !init;
 
-  //--------------------------------------------------------------------------
-  // Environment
-  //--------------------------------------------------------------------------
-
+  // environment
   logic link_up;
   logic link_drop;
   logic link_rise;
@@ -83,10 +80,7 @@ module ptm_axb_ib_write_formal
   logic [AXI_ADDR_W-1:0] m_axi_awaddr;
   logic                  m_axi_bready;
 
-  //--------------------------------------------------------------------------
-  // Unit
-  //--------------------------------------------------------------------------
-
+  // unit
   ptm_axb_ib_write #(
       .AXI_ID_W(1)
   ) u_ib_write (
@@ -118,10 +112,7 @@ module ptm_axb_ib_write_formal
       .rxw          (rxw.ib_write)
   );
 
-  //--------------------------------------------------------------------------
-  // Window order on AW
-  //--------------------------------------------------------------------------
-
+  // window order on AW
   logic              aw_held;
   logic              aw_new;
   logic              any_shown;

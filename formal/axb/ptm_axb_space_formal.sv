@@ -36,9 +36,7 @@ module ptm_axb_space_formal
   always_ff @(posedge clk) init <= 1'b0;
   assign rst_n = !init;
 
-  //--------------------------------------------------------------------------
-  // Environment
-  //--------------------------------------------------------------------------
+  // environment
 
   // link_up and its drop pulse registered from tl_link_up as the control unit does
   logic link_up;
@@ -136,10 +134,7 @@ module ptm_axb_space_formal
     rxc.length_ok = cpl_length_ok;
   end
 
-  //--------------------------------------------------------------------------
-  // Units
-  //--------------------------------------------------------------------------
-
+  // units
   logic [AXI_ID_W-1:0] rid;
   logic [  DATA_W-1:0] rdata;
   logic [         1:0] rresp;
@@ -165,9 +160,7 @@ module ptm_axb_space_formal
       .rxc         (rxc.cpl_rx)
   );
 
-  //--------------------------------------------------------------------------
-  // Reference reservations
-  //--------------------------------------------------------------------------
+  // reference reservations
 
   // Lines are reserved from space_base in AR order and freed in the same order from free_ptr.
   // We follow one line, picked once, which stands for every line.
@@ -213,10 +206,7 @@ module ptm_axb_space_formal
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Properties
-  //--------------------------------------------------------------------------
-
+  // properties
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // a region never covers a reserved line

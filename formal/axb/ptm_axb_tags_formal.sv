@@ -27,10 +27,7 @@ module ptm_axb_tags_formal
   always_ff @(posedge clk) init <= 1'b0;
   assign rst_n = !init;
 
-  //--------------------------------------------------------------------------
-  // Unit
-  //--------------------------------------------------------------------------
-
+  // unit
   logic             head_valid;
   logic [TAG_W-1:0] head_tag;
   logic [ TAGS-1:0] outstanding;
@@ -61,10 +58,7 @@ module ptm_axb_tags_formal
       .tag_slot         (tag_slot)
   );
 
-  //--------------------------------------------------------------------------
-  // Reference tag states, from the specification
-  //--------------------------------------------------------------------------
-
+  // reference tag states
   typedef enum logic [1:0] {
     REF_FREE,
     REF_OUTSTANDING,
@@ -200,10 +194,7 @@ module ptm_axb_tags_formal
 
   always_comb if (rst_n) assume (pair_first != pair_second);
 
-  //--------------------------------------------------------------------------
-  // Properties
-  //--------------------------------------------------------------------------
-
+  // properties
   always_ff @(posedge clk) begin
     if (rst_n) begin
       // a tag handed out is free, never outstanding or quarantined

@@ -60,10 +60,7 @@ module ptm_axb_tx_arb_formal
   always_ff @(posedge clk) init <= 1'b0;
   assign rst_n = !init;
 
-  //--------------------------------------------------------------------------
-  // Link, as bridge control registers tl_link_up
-  //--------------------------------------------------------------------------
-
+  // link, registered as tl_link_up
   logic link_up;
   logic link_drop;
   logic link_rise;
@@ -106,9 +103,7 @@ module ptm_axb_tx_arb_formal
     cfg.ib_window = '{default: '0};
   end
 
-  //--------------------------------------------------------------------------
-  // Class queues
-  //--------------------------------------------------------------------------
+  // class queues
 
   // Each source follows the bridge's own: a TLP is queued with the P count, its head is shown
   // with the queue's p_clear, and after a link drop the queue is emptied one entry a cycle with
@@ -265,10 +260,7 @@ module ptm_axb_tx_arb_formal
     withdrawn[CLASS_CPL] = tlp_cpl.withdrawn;
   end
 
-  //--------------------------------------------------------------------------
-  // Unit
-  //--------------------------------------------------------------------------
-
+  // unit
   logic              tl_tx_valid;
   logic              tl_tx_sop;
   logic              tl_tx_eop;
@@ -300,9 +292,7 @@ module ptm_axb_tx_arb_formal
       .rdreq        (rdreq.tx_arb)
   );
 
-  //--------------------------------------------------------------------------
   // TLPs against the queues
-  //--------------------------------------------------------------------------
 
   // taken counts, per class, the TLPs whose sop the arbiter took or that their source discarded,
   // so it is the number the next sop taken must carry. decided also counts the sops cut in the
