@@ -208,6 +208,11 @@ Verification
   cycle that shows Reset. The transmit side's count of flushed flits
   (``CNT_TX_FLUSH_FLITS``) is not predicted, so the tests that reset the
   link check only that it rises.
+* The reference model schedules a Nak from the link state at the edge that
+  samples a flit's beat 1, while the specification's rule can be read with
+  the state at the flit's decision edge two edges later. The two differ only
+  for a CRC-bad or out-of-window flit whose beat 1 arrives in the last two
+  cycles before the link leaves Active, and no test aims at that case.
 * ACK_SEQ on the wire is checked at the ports rather than predicted. It must
   never step back and must stay within 64 flits behind and 4 ahead of the
   flits delivered.
@@ -285,7 +290,10 @@ Verification
 * The looped-system tests check each arbiter's counters against the
   bench's own counts and across the link, and the handshake against a
   reference of the specification's table. They do not run the arbiter's
-  cycle model, which the standalone bench uses.
+  cycle model, which the standalone bench uses. Once a test has reset an
+  end, the bench checks some counts (``CNT_DLLP_IN``, ``CNT_MSG_TX``,
+  ``CNT_DLLP_TX``) only against a range, and the register reads right after
+  each reset check that they restart at 0.
 * A restored Optimized_Update_FC with bit 31 set cannot arise in the looped
   system, because the far arbiter and both adapters drop such a DLLP before
   it is sent. Only the standalone bench injects it.
