@@ -292,8 +292,8 @@ Verification
   reference of the specification's table. They do not run the arbiter's
   cycle model, which the standalone bench uses. Once a test has reset an
   end, the bench checks some counts (``CNT_DLLP_IN``, ``CNT_MSG_TX``,
-  ``CNT_DLLP_TX``) only against a range, and the register reads right after
-  each reset check that they restart at 0.
+  ``CNT_DLLP_TX``) only against a range. ``stack_reset_one_cycle`` reads
+  them back as 0 right after each of its resets.
 * A restored Optimized_Update_FC with bit 31 set cannot arise in the looped
   system, because the far arbiter and both adapters drop such a DLLP before
   it is sent. Only the standalone bench injects it.
