@@ -255,7 +255,7 @@ transfers to the first edge that samples the resulting beat valid.
 | Inbound reads, 256-byte MRd, AXI read latency 50 | at least 0.9 CplD payload beats per cycle | 1.0000 | `make test TEST=axb_perf_ib_read` |
 | All four at once | at least 0.9 summed on `tl_tx`, MWr and CplD each at least 0.4, `tl_rx` drained at full rate | 0.9667 summed (MWr 0.5335, CplD 0.4332), `tl_rx` 1.0000 beats per cycle taken | `make test TEST=axb_perf_mixed` |
 | Latency: AR to MRd `sop`, last W beat (or its AW where that comes later) to MWr `sop`, `tl_rx` `eop` to AWVALID and to ARVALID, final completion beat to RVALID, R beat completing a CplD to its `sop` | at most 4 cycles each | 4, 4, 3, 3, 4 and 3; the write latency is 4 for bursts of 1, 2 and 8 beats with W from 3 cycles before its AW to 5 cycles after, and held W beats are taken back to back | `make test TEST=axb_latency`, `TEST=axb_latency_w_order` |
-| Looped storm of two bridges, RTT 100 | every transaction once, in order where PCIe requires it, every read seeing every write ordered before it, at least 20,000 transactions | 20,012 AXI transactions, 8,433,686 ordering checks over 852,647 DWs read, none failed; 0.40 payload beats per cycle on each link direction (seed 3) | `make test TEST=axb_loop_storm SEED=3 RTT=100` |
+| Looped storm of two bridges, RTT 100 | every transaction once, in order where PCIe requires it, every read seeing every write ordered before it, at least 20,000 transactions | 20,015 AXI transactions, 8,423,817 ordering checks over 851,997 DWs read, none failed; 0.40 payload beats per cycle on each link direction (seed 3) | `make test TEST=axb_loop_storm SEED=3 RTT=100` |
 | Ordering model | no error, under five minutes | no error, 2,876,842 states, 127 s | `make model` |
 | Bridge's ordering, tag and buffer proofs | proved; a bounded proof states its depth | unbounded (abc pdr or induction): the `tl_tx` take order, cuts, eligibility, credits and round-robin bound of the transmit arbiter, its queue order up to the take, the inbound AW window gate and AR read gate, the AR descriptors' buffer lines, and the tag table at 4 tags with its timeout tick at full width. Bounded (abc bmc3): the queue order seen on `tl_tx` to 10 cycles, the completion buffer space to 12 and the tag table at 32 tags to 22 | `make formal` |
 | Planted one-line faults in the bridge (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 27 caught, 2 proved equivalent by synthesizing the mutated copy and checking it against the RTL (`dv/mutants/equiv.sh`, outside CI), 1 waived with its reason | `make mutants` |
