@@ -400,10 +400,6 @@ Design
 Verification
 ~~~~~~~~~~~~
 
-* No test runs the transmit data credits (PD, NPD, CplD) down to their
-  limit. A copy of the transmit arbiter with its data-credit check forced
-  true passed ``axb_tx_credits``, while the transmit proof caught it. The
-  header credits are run to their limits and checked in simulation.
 * The ordering counts wrapped: tests found NP and Cpl entries (and inbound
   reads) that waited while more than 128 P TLPs (or posted writes) went by
   and then never left. Each queue entry now keeps its own sticky bit, and
