@@ -3220,8 +3220,9 @@ Link down and up
 ~~~~~~~~~~~~~~~~
 
 ``tl_link_up`` low is a mode change. Let D be the edge that samples it low.
-A TLP whose last beat is taken at D is received whole, and if it is the final
-completion of a request, that request keeps its data.
+A TLP whose last beat is taken at D is received whole and counted. A
+completion among them completes no request, so its request is outstanding at
+D and answers as below.
 
 * Outbound TLPs whose ``sop`` has not transferred by D + 1 are discarded and
   each counts in ``CNT_TX_DISCARD`` (``ERR_LINK_DOWN``), as do TLPs of
@@ -3545,8 +3546,8 @@ wins.
 
 A counter and its error bit change within three edges of the event, and the
 exact edge is not specified. AXI reads are the exception, because a read's
-checks complete in AR order. A read refused while disabled, a window miss or
-a FIXED burst that comes behind a read waiting for completion-buffer space is
+checks complete in AR order. A read that is refused or answered with an
+error, and that comes behind a read waiting for completion-buffer space, is
 counted and flagged, and raises ``irq``, only when that read moves on. This
 can be hundreds of cycles after its AR, and it comes by the read's first R
 beat at the latest. Software reads counters once traffic has stopped.
