@@ -511,6 +511,7 @@ task automatic run_case(string test);
     "axb_perf_mixed": case_perf_mixed();
     "axb_latency": case_latency();
     "axb_latency_w_order": case_latency_w_order();
+    "axb_np_no_ar_run": case_np_no_ar_run();
     default: $fatal(1, "no test named %s", test);
   endcase
 endtask

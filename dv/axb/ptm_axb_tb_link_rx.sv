@@ -169,6 +169,20 @@ module ptm_axb_tb_link_rx
     return request(write, addr, length, first_be, last_be, ro);
   endfunction
 
+  // any request type with its own Fmt, so 4 DW headers, TC and attributes too
+  function automatic tlp_c typed_request(bit [2:0] fmt, bit [4:0] tlp_type, bit [63:0] addr,
+                                         int length, bit [3:0] first_be, bit [3:0] last_be,
+                                         bit [2:0] tc = 3'd0, bit ro = 1'b0, bit ns = 1'b0);
+    tlp_c t = request(fmt[1], addr, length, first_be, last_be, ro, 1'b0, tlp_type);
+    ptm_req_hdr_t r = unpack_req_hdr(t.hdr);
+    r.fmt = fmt;
+    r.tc = tc;
+    r.ns = ns;
+    r.address = addr & ~64'h3;
+    t.hdr = pack_req_hdr(r);
+    return t;
+  endfunction
+
   function automatic void send(tlp_c t);
     rx_req_queue.push_back(t);
   endfunction

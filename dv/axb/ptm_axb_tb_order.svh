@@ -349,3 +349,156 @@ task automatic case_link_owed_credits();
   expect_counter(CNT_CPL_DISCARD, 0);
   expect_error_bits(0);
 endtask
+
+//----------------------------------------------------------------------------
+// non-posted requests that need no AR
+//----------------------------------------------------------------------------
+
+// One request of the far end on its own. Its completion leaves tl_tx and its credits come back
+// before the next request goes, so the NP queue never holds two.
+task automatic np_alone(tlp_c t, string what, int reads = 0);
+  longint ar_before = u_memory.ar_count;
+  longint checked = u_link_rx.completions_checked;
+  int waited = 0;
+  u_link_rx.send(t);
+  while (u_link_rx.completions_checked == checked || u_link_rx.outstanding() > 0) begin
+    step(1);
+    if (++waited > 3000) begin
+      tb_error($sformatf("%s: no completion within 3000 cycles", what));
+      return;
+    end
+  end
+  waited = 0;
+  while (!u_link_rx.credits_back() && waited < 200) begin
+    step(1);
+    waited++;
+  end
+  if (!u_link_rx.credits_back())
+    tb_error($sformatf("%s: credits not back within 200 cycles: NPH %0d/%0d NPD %0d/%0d", what,
+                       u_link_rx.returned_nph, u_link_rx.consumed_nph, u_link_rx.returned_npd,
+                       u_link_rx.consumed_npd));
+  if (u_memory.ar_count != ar_before + reads)
+    tb_error($sformatf("%s: %0d AR, expected %0d", what, u_memory.ar_count - ar_before, reads));
+endtask
+
+// a 4 DW read of window 0, whose CplD carries what R returned
+task automatic np_window_read(bit [63:0] addr, string what, output tlp_c cpl);
+  int first = tx_log.size();
+  cpl = null;
+  tx_log_on = 1'b1;
+  np_alone(u_link_rx.access(1'b0, addr, 16), what, 1);
+  tx_log_on = 1'b0;
+  for (int i = first; i < tx_log.size(); i++) if (tx_is(tx_log[i], TX_CPL)) cpl = tx_log[i];
+  if (cpl == null || !cpl.has_data() || cpl.dw.size() != 4)
+    tb_error($sformatf("%s: no CplD of 4 DW on tl_tx", what));
+endtask
+
+// the second run's requests, one kind after another
+function automatic tlp_c np_mixed(int k, output bit disabled, output bit ur);
+  bit [63:0] window0 = IB_PCIE_BASE[0] + 64'h2000 + 64'(64 * k);
+  bit [3:0] be = 4'hF << (k % 4);
+  bit [2:0] tc = 3'(k);
+  bit ro = k[0];
+  bit ns = k[1];
+  disabled = 1'b0;
+  ur = 1'b1;
+  case (k % 14)
+    0: return u_link_rx.typed_request(FMT_3DW_DATA, TYPE_IO, 64'h100 + 64'(4 * k), 1, be, 4'h0);
+    1: return u_link_rx.typed_request(FMT_3DW, TYPE_CFG0, 64'h10 + 64'(4 * k), 1, 4'hF, 4'h0);
+    2: return u_link_rx.typed_request(FMT_3DW_DATA, TYPE_CFG0, 64'h40 + 64'(4 * k), 1, be, 4'h0);
+    3: return u_link_rx.typed_request(FMT_3DW, TYPE_CFG1, 64'h80 + 64'(4 * k), 1, be, 4'h0);
+    4: return u_link_rx.typed_request(FMT_3DW_DATA, TYPE_CFG1, 64'hC0, 1, 4'hF, 4'h0);
+    5: return u_link_rx.typed_request(FMT_3DW, TYPE_IO, 64'h2000 + 64'(4 * k), 1, be, 4'h0);
+    6: return u_link_rx.typed_request(FMT_3DW, TYPE_MEM_LOCK, window0, 1, 4'hF, 4'h0);
+    7:
+    return u_link_rx.typed_request(FMT_3DW_DATA, TYPE_FETCH_ADD, window0, 1, 4'hF, 4'h0, tc, ro,
+                                   ns);
+    8: return u_link_rx.typed_request(FMT_3DW_DATA, TYPE_SWAP, window0, 2, 4'hF, 4'hF, tc, ro, ns);
+    9: return u_link_rx.typed_request(FMT_3DW_DATA, TYPE_CAS, window0, 4, 4'hF, 4'hF, tc, ro, ns);
+    // window 3 is off, and window 1 ends 64 KB above its base
+    10: begin
+      tlp_c t = u_link_rx.access(1'b0, IB_PCIE_BASE[3] + 64'h41 + 64'(k), 5 + k, ro);
+      ptm_req_hdr_t r = unpack_req_hdr(t.hdr);
+      r.tc = tc;
+      t.hdr = pack_req_hdr(r);
+      return t;
+    end
+    11:
+    return u_link_rx.typed_request(FMT_4DW, TYPE_MEM, IB_PCIE_BASE[1] + 64'h1_0000 + 64'(8 * k),
+                                   2, 4'hE, 4'h7, tc, ro, ns);
+    // a flush, and while the bridge is disabled a flush or a read of three DW
+    12: begin
+      ur = 1'b0;
+      return u_link_rx.typed_request(FMT_3DW, TYPE_MEM, window0, 1, 4'h0, 4'h0, tc, ro, ns);
+    end
+    default: begin
+      disabled = 1'b1;
+      if (k < 14) return u_link_rx.typed_request(FMT_3DW, TYPE_MEM, window0, 1, 4'h0, 4'h0);
+      return u_link_rx.typed_request(FMT_3DW, TYPE_MEM, window0 + 64'h6, 3, 4'hC, 4'h1, tc, ro,
+                                     ns);
+    end
+  endcase
+endfunction
+
+// Forty IORd, each sent once the one before has its completion, then a read that needs an AR.
+// Then forty requests of the other kinds that need no AR, and a read behind a posted write.
+task automatic case_np_no_ar_run();
+  bit [63:0] addr = IB_PCIE_BASE[0] + 64'h1000;
+  tlp_c first;
+  tlp_c write;
+  tlp_c cpl;
+  int ur = 0;
+  start();
+
+  // IORd run
+  for (int k = 0; k < 40; k++) begin
+    tlp_c t = u_link_rx.typed_request(FMT_3DW, TYPE_IO, 64'h100 + 64'(4 * k), 1, 4'hF, 4'h0);
+    if (k == 0) first = t;
+    np_alone(t, $sformatf("IORd %0d", k));
+  end
+  np_window_read(addr, "read after the IORd run", cpl);
+  settle_and_read();
+  expect_counter(CNT_RX_NP, 41);
+  expect_counter(CNT_TX_UR, 40);
+  expect_counter(CNT_TX_CPL, 41);
+  expect_error_bits(1 << ERR_UNSUPPORTED);
+  expect_log(ERR_UNSUPPORTED, first.hdr);
+  clear_results();
+
+  // mixed run
+  for (int k = 0; k < 40; k++) begin
+    bit disabled;
+    bit is_ur;
+    tlp_c t = np_mixed(k, disabled, is_ur);
+    if (k == 0) first = t;
+    if (disabled) begin
+      reg_write(AXB_CTRL, 0);
+      step(8);
+    end
+    np_alone(t, $sformatf("request %0d of the mixed run, %s", k, t.show()));
+    if (disabled) begin
+      reg_write(AXB_CTRL, 1);
+      step(8);
+    end
+    ur += is_ur;
+  end
+
+  // the read must wait for the write's B and return its data
+  u_memory.b_latency_min = 100;
+  u_memory.b_latency_max = 100;
+  write = u_link_rx.access(1'b1, addr, 16);
+  u_link_rx.send(write);
+  np_window_read(addr, "read after the mixed run", cpl);
+  if (cpl != null && cpl.dw.size() == 4)
+    for (int d = 0; d < 4; d++)
+      if (cpl.dw[d] != write.dw[d])
+        tb_error($sformatf("CplD DW %0d is %08x, the write before it had %08x", d, cpl.dw[d],
+                           write.dw[d]));
+  settle_and_read();
+  expect_counter(CNT_RX_NP, 41);
+  expect_counter(CNT_RX_P, 1);
+  expect_counter(CNT_TX_UR, ur);
+  expect_counter(CNT_TX_CPL, 41);
+  expect_error_bits(1 << ERR_UNSUPPORTED);
+  expect_log(ERR_UNSUPPORTED, first.hdr);
+endtask
