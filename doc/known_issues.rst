@@ -10,24 +10,9 @@ is reported by ``make test`` but does not fail it.
 Failing tests
 -------------
 
-One test fails at its listed seed, and it is the only line in
-``dv/known_failing.list``. The bridge's ``axb_np_no_ar_run`` sends forty
-IORd requests, each once the completion of the one before has left
-``tl_tx``, then a 4 DW read of window 0. It then sends forty more requests
-that need no AR (IOWr, configuration requests, MRdLk, atomics, reads that
-miss every window or meet a disabled bridge, and flushes), one at a time,
-and a read behind a posted write. Every completion, returned credit, AR
-count and counter is as the specification gives it, and the reference
-model agrees. The run fails because the read order assertion
-``ib_read_push``, bound into ``ptm_axb_ib_read``, reports "request queued
-behind posted_done, or more requests than the shadow holds" at the 33rd
-request (the IORd with tag 32) and at every request after it up to the
-73rd, 41 times in all. The simulator carries on after each report and
-exits with an error at the end.
-
-No other test in the adapter's top-level or unit lists, in the arbiter's
+No test in the adapter's top-level or unit lists, in the arbiter's
 standalone or system lists or in the bridge's standalone, looped or unit
-lists fails at its listed seed.
+lists fails at its listed seed, and ``dv/known_failing.list`` is empty.
 
 Sign-off
 --------

@@ -20,39 +20,29 @@ module ptm_axb_ib_read_order_sva
   localparam int PTR_W = $clog2(ENTRIES);
   localparam int COUNT_W = PTR_W + 1;
 
-  // Requests in arrival order, each with the posted writes ahead of it that are not yet done.
-  // Requests other than reads leave without an AR, so an AR belongs to the oldest read, and
-  // every request while the link is down is discarded.
-  ptm_np_kind_e               kind        [ENTRIES];
-  logic         [  SEQ_W-1:0] ahead       [ENTRIES];
-  logic         [  PTR_W-1:0] head;
-  logic         [  PTR_W-1:0] tail;
-  logic         [COUNT_W-1:0] count;
-  logic         [  SEQ_W-1:0] done_before;
-  logic                       done_step;
-  logic                       ar_held;
-  logic                       ar_new;
-  logic                       ar_found;
-  logic         [  PTR_W-1:0] ar_index;
-  logic         [COUNT_W-1:0] ar_skipped;
-  logic         [  SEQ_W-1:0] push_ahead;
+  // Reads in arrival order, each with the posted writes ahead of it that are not yet done. UR
+  // requests and flushes leave the NP queue without an AR, so they are never kept. At most
+  // NP_QUEUE_DEPTH + 1 reads are held, because a read's AR goes out the cycle after it leaves
+  // the queue. Every request while the link is down is discarded.
+  logic [  SEQ_W-1:0] ahead       [ENTRIES];
+  logic [  PTR_W-1:0] head;
+  logic [  PTR_W-1:0] tail;
+  logic [COUNT_W-1:0] count;
+  logic [  SEQ_W-1:0] done_before;
+  logic               done_step;
+  logic               read_push;
+  logic               ar_held;
+  logic               ar_new;
+  logic               ar_found;
+  logic               ar_pop;
+  logic [  SEQ_W-1:0] push_ahead;
 
   assign done_step = rst_n && (posted_done != done_before);
+  assign read_push = np_push && (np_kind == NP_READ);
   assign ar_new = m_axi_arvalid && !ar_held;
+  assign ar_found = (count != '0);
+  assign ar_pop = ar_new && ar_found;
   assign push_ahead = np_seq - posted_done;
-
-  always_comb begin
-    ar_found   = 1'b0;
-    ar_index   = head;
-    ar_skipped = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if ((COUNT_W'(i) < count) && (kind[head+PTR_W'(i)] == NP_READ)) begin
-        ar_found   = 1'b1;
-        ar_index   = head + PTR_W'(i);
-        ar_skipped = COUNT_W'(i);
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -69,27 +59,25 @@ module ptm_axb_ib_read_order_sva
       end
       if (!link_up) begin
         head  <= tail;
-        count <= '0;
-      end else if (ar_new && ar_found) begin
-        head  <= ar_index + 1'b1;
-        count <= count - ar_skipped - 1'b1;
+        count <= COUNT_W'(read_push);
+      end else begin
+        if (ar_pop) head <= head + 1'b1;
+        count <= count + COUNT_W'(read_push) - COUNT_W'(ar_pop);
       end
-      if (np_push) begin
-        kind[tail]  <= np_kind;
+      if (read_push) begin
         ahead[tail] <= push_ahead;
         tail        <= tail + 1'b1;
-        if (!link_up) count <= COUNT_W'(1);
-        else if (ar_new && ar_found) count <= count - ar_skipped;
-        else count <= count + 1'b1;
       end
     end
   end
 
+  logic room;
   logic push_ok;
   logic gate_ok;
 
-  assign push_ok = !np_push || ((count < COUNT_W'(ENTRIES)) && !push_ahead[SEQ_W-1]);
-  assign gate_ok = !ar_new || (ar_found && (ahead[ar_index] == '0));
+  assign room = (count < COUNT_W'(ENTRIES));
+  assign push_ok = !np_push || (!push_ahead[SEQ_W-1] && (room || !read_push));
+  assign gate_ok = !ar_new || (ar_found && (ahead[head] == '0));
 
 `ifndef FORMAL
   default clocking @(posedge clk);
@@ -100,12 +88,12 @@ module ptm_axb_ib_read_order_sva
 
   ib_read_push :
   assert property (push_ok)
-  else $error("request queued behind posted_done, or more requests than the shadow holds");
+  else $error("request queued behind posted_done, or more reads than the shadow holds");
 
   // An AR goes out only once every posted write that arrived before its read has its B.
   ib_read_gate :
   assert property (gate_ok)
-  else $error("AR with %0d posted writes ahead of its read not done", $sampled(ahead[ar_index]));
+  else $error("AR with %0d posted writes ahead of its read not done", $sampled(ahead[head]));
 `endif
 
 endmodule
