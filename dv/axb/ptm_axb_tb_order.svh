@@ -502,3 +502,38 @@ task automatic case_np_no_ar_run();
   expect_error_bits(1 << ERR_UNSUPPORTED);
   expect_log(ERR_UNSUPPORTED, first.hdr);
 endtask
+
+// A write whose last beat is taken at the link-down edge D is received whole and then
+// discarded without an AW. We repeat that over more sessions than the record queue and the
+// order checkers' shadows hold, with no AW in between, and then the next session writes to two
+// windows and reads the second one.
+task automatic case_link_discard_sessions();
+  localparam int ROUNDS = 80;
+  bit [63:0] base = IB_PCIE_BASE[0] + 64'h6000;
+  bit [63:0] other = IB_PCIE_BASE[1] + 64'h400;
+  longint aw_before;
+  start(256);
+  aw_before = u_memory.aw_count;
+
+  // one write per session, its only beat meeting D
+  for (int round = 0; round < ROUNDS; round++) begin
+    u_link_rx.send(u_link_rx.access(1'b1, base + 64'(32 * (round % 64)), 32));
+    set_link(1'b0);
+    link_up();
+    step(8);
+  end
+  if (u_memory.aw_count != aw_before)
+    tb_error($sformatf("%0d AW for writes that met a link down", u_memory.aw_count - aw_before));
+
+  // the next session
+  u_link_rx.send(u_link_rx.access(1'b1, base, 64));
+  u_link_rx.send(u_link_rx.access(1'b1, other, 64));
+  u_link_rx.send(u_link_rx.access(1'b0, other, 64));
+  wait_answered("writes to two windows and a read after the discarded ones");
+  settle_and_read();
+  expect_counter(CNT_RX_P, ROUNDS + 2);
+  expect_counter(CNT_RX_DISCARD, ROUNDS);
+  expect_counter(CNT_RX_OVERFLOW, 0);
+  expect_counter(CNT_TX_CPL, 1);
+  expect_error_bits(1 << ERR_LINK_DOWN);
+endtask
