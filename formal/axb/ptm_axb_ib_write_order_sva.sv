@@ -2,6 +2,7 @@
 module ptm_axb_ib_write_order_sva
   import ptm_axb_pkg::*;
 #(
+    // the unit holds IB_POSTED_ENTRIES (32) records, and one more may be issued but not yet on AW
     parameter int RECORDS = 64
 ) (
     input logic clk,
@@ -21,30 +22,26 @@ module ptm_axb_ib_write_order_sva
   localparam int COUNT_W = PTR_W + 1;
   localparam int AW_W = 32;
 
-  // Windows of the committed writes in order. At a link drop every write not yet shown on AW is
-  // marked stale, and the stale ones are skipped ahead of the next AW, as the unit skips them.
+  // Windows of the committed writes not yet shown on AW, in order. We empty it at a link drop,
+  // because the unit discards every write of the old session without an AW.
   logic [  WIN_W-1:0] window         [RECORDS];
   logic [  PTR_W-1:0] head;
   logic [  PTR_W-1:0] tail;
   logic [COUNT_W-1:0] count;
-  logic [COUNT_W-1:0] stale;
   logic               aw_held;
   logic               aw_new;
-  logic [  PTR_W-1:0] aw_index;
   logic [  WIN_W-1:0] aw_window;
   logic [COUNT_W-1:0] count_after_aw;
 
   assign aw_new = m_axi_awvalid && !aw_held;
-  assign aw_index = head + PTR_W'(stale);
-  assign aw_window = window[aw_index];
-  assign count_after_aw = aw_new ? (count - stale - 1'b1) : count;
+  assign aw_window = window[head];
+  assign count_after_aw = aw_new ? (count - 1'b1) : count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head    <= '0;
       tail    <= '0;
       count   <= '0;
-      stale   <= '0;
       aw_held <= 1'b0;
     end else begin
       aw_held <= m_axi_awvalid && !m_axi_awready;
@@ -52,10 +49,14 @@ module ptm_axb_ib_write_order_sva
         window[tail] <= commit_window;
         tail <= tail + 1'b1;
       end
-      if (aw_new) head <= aw_index + 1'b1;
-      count <= count_after_aw + COUNT_W'(commit);
-      if (link_drop) stale <= count_after_aw + COUNT_W'(commit);
-      else if (aw_new) stale <= '0;
+
+      if (link_drop) begin
+        head  <= tail + PTR_W'(commit);
+        count <= '0;
+      end else begin
+        if (aw_new) head <= head + 1'b1;
+        count <= count_after_aw + COUNT_W'(commit);
+      end
     end
   end
 
@@ -84,7 +85,7 @@ module ptm_axb_ib_write_order_sva
   logic window_ok;
 
   assign record_ok = (!commit || (count_after_aw < COUNT_W'(RECORDS)))
-      && (!aw_new || (count > stale));
+      && (!aw_new || (count != '0));
   assign window_ok = !aw_new || !any_shown || (aw_window == previous_window) || (shown == answered);
 
 `ifndef FORMAL
