@@ -2970,7 +2970,7 @@ static void purge_dead(model_t *m) {
   /* inbound requests not started on AXI */
   for (i = m->ibw_aw_head; i < m->ibw.n; i++) {
     ib_write_t *w = &m->ibw.at[i];
-    if (!w->axi || w->aw_done || !session_dead(m, w->session)) continue;
+    if (!w->axi || w->aw_done || w->discarded || !session_dead(m, w->session)) continue;
     w->discarded = 1;
     w->maybe_discard = head_write;
     w->discard_event = add_event(m, PTM_AXB_CNT_RX_DISCARD, PTM_AXB_ERR_LINK_DOWN, NULL, d, 0,
