@@ -505,6 +505,7 @@ task automatic run_case(string test);
     "axb_rx_read_4k": case_rx_read_4k();
     "axb_rx_overflow_edge": case_rx_overflow_edge();
     "axb_tx_pd_credits": case_tx_pd_credits();
+    "axb_tag_rank_wrap": case_tag_rank_wrap();
     "axb_perf_ob_write": case_perf_ob_write();
     "axb_perf_ob_read": case_perf_ob_read();
     "axb_perf_ib_write": case_perf_ib_write();

@@ -500,3 +500,49 @@ task automatic case_tx_pd_credits();
   reg_read(AXB_LEVELS0, value);
   if (value[7:0] != 0) tb_error($sformatf("LEVELS0 reads %08x after the last MWr left", value));
 endtask
+
+//----------------------------------------------------------------------------
+// tag free list over a long run
+//----------------------------------------------------------------------------
+
+// The tag checker ranks free tags by a 32-bit count of return events that grows by TAGS at
+// each one, so it wraps after about 2^27 completions. No test runs that long, so we start the
+// count 8 events short of the wrap, as if every tag had come back at one link drop, and then
+// send 40 reads one at a time. Each takes the tag free longest, so the k-th MRd carries tag k
+// mod TAGS.
+localparam int unsigned RANK_EVENTS_LEFT = 8;
+
+task automatic case_tag_rank_wrap();
+  bit [AXI_ADDR_W-1:0] addr = OB_AXI_BASE[0] + 48'h900;
+  int tags[$];
+  start();
+
+`ifdef PTM_NETLIST
+  $fatal(1, "axb_tag_rank_wrap needs the bound tag checker, which a netlist run leaves out");
+`else
+  @(negedge clk);
+  u_dut.u_cpl_rx.u_tags.u_tags_sva.returns = 32'(0 - TAGS * RANK_EVENTS_LEFT);
+  for (int t = 0; t < TAGS; t++) begin
+    u_dut.u_cpl_rx.u_tags.u_tags_sva.return_rank[t] = 32'(0 - TAGS * (RANK_EVENTS_LEFT + 1) + t);
+  end
+`endif
+
+  tx_log.delete();
+  tx_log_on = 1'b1;
+  for (int k = 0; k < 40; k++) begin
+    u_master.read(k % 4, addr + 48'(64 * (k % 8)), 1);
+    while (u_master.ar_queue.size() > 0 || u_master.r_wait.size() > 0) step(1);
+  end
+  tx_log_on = 1'b0;
+
+  foreach (tx_log[i]) if (tx_is(tx_log[i], TX_MRD)) tags.push_back(tag_of(tx_log[i]));
+  if (tags.size() != 40) tb_error($sformatf("%0d of 40 MRd on tl_tx", tags.size()));
+  foreach (tags[k])
+    if (tags[k] != k % TAGS)
+      tb_error($sformatf("read %0d took tag %0d, the tag free longest is %0d", k, tags[k],
+                         k % TAGS));
+
+  settle_and_read();
+  expect_counter(CNT_TX_MRD, 40);
+  expect_error_bits(0);
+endtask
