@@ -86,10 +86,12 @@ module ptm_axb_tags_sva
     end
   end
 
+  // Ranks are compared modulo 2^32 because the count wraps after about 2^27 returns. This holds
+  // while free tags were returned fewer than TAGS events apart, as the list hands out the oldest.
   always_comb begin
     head_oldest = 1'b1;
     for (int t = 0; t < TAGS; t++) begin
-      if (free[t] && return_rank[t] < return_rank[head_tag]) head_oldest = 1'b0;
+      if (free[t] && $signed(return_rank[t] - return_rank[head_tag]) < 0) head_oldest = 1'b0;
     end
   end
 
