@@ -355,3 +355,57 @@ task automatic case_gate_wrap_outbound();
   expect_counter(CNT_RX_OVERFLOW, 0);
   expect_error_bits(0);
 endtask
+
+//----------------------------------------------------------------------------
+// an MRd held by NPH credits for as long as the far end likes
+//----------------------------------------------------------------------------
+
+// The outbound read checker follows P TLPs queued and started in 32-bit counts. An MRd can
+// wait for NPH credits while any number of MWr go by, and no test can send the 2^31 that take
+// those counts half way round. So we give no NPH credits, write A and read it, and once the MWr
+// has left and the MRd waits we move both counts on by 2^31, which leaves the bridge's own 8-bit
+// counts where they were. Four more MWr then pass the MRd, NPH comes, and the read must return
+// A's data.
+task automatic case_mrd_wait_wrap();
+  bit [AXI_ADDR_W-1:0] addr = OB_AXI_BASE[0] + 48'hD_0000;
+  axi_burst_c written;
+  longint mwr_before;
+  longint mrd_before;
+  read_result_c r;
+  u_link_tx.initial_credit[FC_NPH] = 0;
+  start();
+  mwr_before = u_link_tx.mwr_count;
+  mrd_before = u_link_tx.mrd_count;
+  written = u_master.make(1'b1, 0, addr, 1, 5);
+  u_master.push(written);
+  wait_writes_answered();
+  u_master.read(1, addr, 1);
+  wait_mwr_sent(mwr_before + 1);
+  step(100);
+  if (u_link_tx.mrd_count != mrd_before) tb_error("the MRd left with no NPH credits");
+
+`ifdef PTM_NETLIST
+  $fatal(1, "axb_mrd_wait_wrap needs the bound read checker, which a netlist run leaves out");
+`else
+  @(negedge clk);
+  u_dut.u_ob_read.u_ob_read_checker.ghost_queued_before += 64'd1 << 31;
+  u_dut.u_ob_read.u_ob_read_checker.ghost_sent_before += 64'd1 << 31;
+`endif
+
+  for (int k = 0; k < 4; k++) u_master.write(k, addr + 48'h1000 + 48'(64 * k), 1);
+  wait_writes_answered();
+  wait_mwr_sent(mwr_before + 5);
+  step(100);
+  if (u_link_tx.mrd_count != mrd_before) tb_error("the MRd left with no NPH credits");
+  u_link_tx.grant(FC_NPH, 16);
+  drain();
+
+  r = last_read();
+  if (r == null || r.resp[0] != AXI_OKAY || r.resp[1] != AXI_OKAY) tb_error("the read of A failed");
+  else if (r.data[0] != written.data[0] || r.data[1] != written.data[1])
+    tb_error("the read did not return A's data");
+  settle_and_read();
+  expect_counter(CNT_TX_MWR, 5);
+  expect_counter(CNT_TX_MRD, 1);
+  expect_error_bits(0);
+endtask
