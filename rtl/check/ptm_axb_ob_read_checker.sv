@@ -57,15 +57,16 @@ module ptm_axb_ob_read_checker
   localparam int DEPTH = OB_NP_DEPTH;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int BYTES_W = 14;
-  localparam int GHOST_W = 32;
+  localparam int GHOST_W = 64;
 
   logic link_gone;
 
   assign link_gone = !link_up || link_drop;
 
-  // P TLPs queued and started, as counts that never wrap in a test
+  // P TLPs queued and started, as counts that never wrap
   // Each follows its modular count by the step it took since the cycle before. p_queued steps
-  // back at a link drop, by the P TLPs discarded there.
+  // back at a link drop, by the P TLPs discarded there. An MRd may wait for NPH credits while
+  // any number of P TLPs start, so we keep 64 bits, which one TLP a cycle cannot wrap.
   logic [  SEQ_W-1:0] p_queued_before;
   logic [  SEQ_W-1:0] p_sent_before;
   logic [GHOST_W-1:0] ghost_queued_before;
