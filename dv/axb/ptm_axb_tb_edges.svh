@@ -512,6 +512,20 @@ endtask
 // mod TAGS.
 localparam int unsigned RANK_EVENTS_LEFT = 8;
 
+// The ranks are moved by force and release, one generate branch per tag, because the checker's
+// own always_ff is their only writer.
+`ifndef PTM_NETLIST
+event rank_preset;
+
+for (genvar t = 0; t < TAGS; t++) begin : g_rank_preset
+  always @(rank_preset) begin
+    force u_dut.u_cpl_rx.u_tags.u_tags_sva.return_rank[t] =
+        32'(0 - TAGS * (RANK_EVENTS_LEFT + 1) + t);
+    release u_dut.u_cpl_rx.u_tags.u_tags_sva.return_rank[t];
+  end
+end
+`endif
+
 task automatic case_tag_rank_wrap();
   bit [AXI_ADDR_W-1:0] addr = OB_AXI_BASE[0] + 48'h900;
   int tags[$];
@@ -521,10 +535,10 @@ task automatic case_tag_rank_wrap();
   $fatal(1, "axb_tag_rank_wrap needs the bound tag checker, which a netlist run leaves out");
 `else
   @(negedge clk);
-  u_dut.u_cpl_rx.u_tags.u_tags_sva.returns = 32'(0 - TAGS * RANK_EVENTS_LEFT);
-  for (int t = 0; t < TAGS; t++) begin
-    u_dut.u_cpl_rx.u_tags.u_tags_sva.return_rank[t] = 32'(0 - TAGS * (RANK_EVENTS_LEFT + 1) + t);
-  end
+  force u_dut.u_cpl_rx.u_tags.u_tags_sva.returns = 32'(0 - TAGS * RANK_EVENTS_LEFT);
+  release u_dut.u_cpl_rx.u_tags.u_tags_sva.returns;
+  ->rank_preset;
+  #1;
 `endif
 
   tx_log.delete();

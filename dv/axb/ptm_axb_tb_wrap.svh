@@ -366,6 +366,10 @@ endtask
 // has left and the MRd waits we move both counts on by 2^31, which leaves the bridge's own 8-bit
 // counts where they were. Four more MWr then pass the MRd, NPH comes, and the read must return
 // A's data.
+// counts moved by force and release, so static
+longint unsigned queued_moved;
+longint unsigned sent_moved;
+
 task automatic case_mrd_wait_wrap();
   bit [AXI_ADDR_W-1:0] addr = OB_AXI_BASE[0] + 48'hD_0000;
   axi_burst_c written;
@@ -388,8 +392,12 @@ task automatic case_mrd_wait_wrap();
   $fatal(1, "axb_mrd_wait_wrap needs the bound read checker, which a netlist run leaves out");
 `else
   @(negedge clk);
-  u_dut.u_ob_read.u_ob_read_checker.ghost_queued_before += 64'd1 << 31;
-  u_dut.u_ob_read.u_ob_read_checker.ghost_sent_before += 64'd1 << 31;
+  queued_moved = u_dut.u_ob_read.u_ob_read_checker.ghost_queued_before + (64'd1 << 31);
+  sent_moved = u_dut.u_ob_read.u_ob_read_checker.ghost_sent_before + (64'd1 << 31);
+  force u_dut.u_ob_read.u_ob_read_checker.ghost_queued_before = queued_moved;
+  force u_dut.u_ob_read.u_ob_read_checker.ghost_sent_before = sent_moved;
+  release u_dut.u_ob_read.u_ob_read_checker.ghost_queued_before;
+  release u_dut.u_ob_read.u_ob_read_checker.ghost_sent_before;
 `endif
 
   for (int k = 0; k < 4; k++) u_master.write(k, addr + 48'h1000 + 48'(64 * k), 1);
@@ -409,3 +417,4 @@ task automatic case_mrd_wait_wrap();
   expect_counter(CNT_TX_MRD, 1);
   expect_error_bits(0);
 endtask
+
