@@ -493,6 +493,7 @@ task automatic run_case(string test);
     "axb_gate_wrap_inbound": case_gate_wrap_inbound();
     "axb_gate_wrap_outbound": case_gate_wrap_outbound();
     "axb_mrd_wait_wrap": case_mrd_wait_wrap();
+    "axb_b_count_wrap": case_b_count_wrap();
     "axb_link_discard_done": case_link_discard_done();
     "axb_link_discard_sessions": case_link_discard_sessions();
     "axb_fc_init_wait": case_fc_init_wait();

@@ -418,3 +418,38 @@ task automatic case_mrd_wait_wrap();
   expect_error_bits(0);
 endtask
 
+//----------------------------------------------------------------------------
+// inbound AW and B counts of the write checker through their wrap
+//----------------------------------------------------------------------------
+
+// The inbound write checker counts AW and B handshakes in 32 bits. No test makes 2^32 writes,
+// so we start both counts four short of the wrap, as after that many answered writes, and send
+// eight single-line writes one at a time. Every B must still be matched to an AW.
+task automatic case_b_count_wrap();
+  bit [63:0] base = IB_PCIE_BASE[0] + 64'h7000;
+  longint b_before;
+  start();
+
+`ifdef PTM_NETLIST
+  $fatal(1, "axb_b_count_wrap needs the bound write checker, which a netlist run leaves out");
+`else
+  @(negedge clk);
+  force u_dut.u_ib_write.u_ib_write_checker.aw_taken = 32'(0 - 4);
+  force u_dut.u_ib_write.u_ib_write_checker.b_count = 32'(0 - 4);
+  release u_dut.u_ib_write.u_ib_write_checker.aw_taken;
+  release u_dut.u_ib_write.u_ib_write_checker.b_count;
+`endif
+
+  b_before = u_memory.b_count;
+  for (int k = 0; k < 8; k++) begin
+    u_link_rx.send(u_link_rx.access(1'b1, base + 64'(64 * k), 64));
+    wait_requests_sent();
+    while (u_memory.b_count < b_before + k + 1) step(1);
+  end
+  u_link_rx.send(u_link_rx.access(1'b0, base, 512));
+  wait_answered("a read of the eight lines written");
+  settle_and_read();
+  expect_counter(CNT_RX_P, 8);
+  expect_counter(CNT_RX_NP, 1);
+  expect_error_bits(0);
+endtask
