@@ -177,8 +177,9 @@ module ptm_axb_ib_write_checker
         )
     );
 
+  // Equality, since the counts wrap and a B never passes its AW
   a_b_bound :
-  assert property (b_take |-> aw_taken > b_count)
+  assert property (b_take |-> aw_taken != b_count)
   else $error("B beyond the AWs issued");
 
   a_bready :
