@@ -424,3 +424,15 @@ Verification
   waived: it only delays new MRds by one cycle after the drain that follows
   a link drop, a timing that the specification leaves free. m94 was placed
   by hand to show that the window-change wait is tested.
+* The transmit checker asks only that each ``CNT_TX_DISCARD`` pulse has a
+  cut TLP behind it, not that every cut TLP is counted. A lost count is
+  seen only by the bench's compare of the counters with the reference
+  model, which is exact except in tests that leave a race free, where the
+  model's count is taken as an upper bound.
+* The specification does not say from which cycle after ``tl_link_up``
+  rises the transmit credit limits must be the new session's. The bench's
+  link partner gives them one cycle after the cycle in which the bridge
+  holds back every start, so a TLP that starts in the first cycle it can
+  is judged against the old session's limits with the consumed counts at
+  0. No assertion or model check flags this, because both use the limits
+  at the port.
