@@ -538,7 +538,6 @@ task automatic case_tag_rank_wrap();
   force u_dut.u_cpl_rx.u_tags.u_tags_sva.returns = 32'(0 - TAGS * RANK_EVENTS_LEFT);
   release u_dut.u_cpl_rx.u_tags.u_tags_sva.returns;
   ->rank_preset;
-  #1;
 `endif
 
   tx_log.delete();

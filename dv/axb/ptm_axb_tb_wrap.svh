@@ -360,16 +360,16 @@ endtask
 // an MRd held by NPH credits for as long as the far end likes
 //----------------------------------------------------------------------------
 
+// counts moved by force and release, so static
+longint unsigned queued_moved;
+longint unsigned sent_moved;
+
 // The outbound read checker follows P TLPs queued and started in 32-bit counts. An MRd can
 // wait for NPH credits while any number of MWr go by, and no test can send the 2^31 that take
 // those counts half way round. So we give no NPH credits, write A and read it, and once the MWr
 // has left and the MRd waits we move both counts on by 2^31, which leaves the bridge's own 8-bit
 // counts where they were. Four more MWr then pass the MRd, NPH comes, and the read must return
 // A's data.
-// counts moved by force and release, so static
-longint unsigned queued_moved;
-longint unsigned sent_moved;
-
 task automatic case_mrd_wait_wrap();
   bit [AXI_ADDR_W-1:0] addr = OB_AXI_BASE[0] + 48'hD_0000;
   axi_burst_c written;
