@@ -208,11 +208,14 @@ Verification
   cycle that shows Reset. The transmit side's count of flushed flits
   (``CNT_TX_FLUSH_FLITS``) is not predicted, so the tests that reset the
   link check only that it rises.
-* The reference model schedules a Nak from the link state at the edge that
-  samples a flit's beat 1, while the specification's rule can be read with
-  the state at the flit's decision edge two edges later. The two differ only
-  for a CRC-bad or out-of-window flit whose beat 1 arrives in the last two
-  cycles before the link leaves Active, and no test aims at that case.
+* The reference model decides each received flit with the link state of its
+  decision edge. A flit whose beat 1 was sampled at one of the two edges
+  before ``fdi_pl_state_sts`` changes between Active and Retrain is taken
+  back and decided again after the change. ``retry_run_good_flit`` makes
+  this case for a flit ahead of the expected one that is decided in the
+  first Retrain cycle and so counts as a sequence gap. No test aims at a
+  CRC-bad or out-of-window flit there, or at a flit decided in the first
+  Active cycle after Retrain.
 * ACK_SEQ on the wire is checked at the ports rather than predicted. It must
   never step back and must stay within 64 flits behind and 4 ahead of the
   flits delivered.

@@ -186,6 +186,7 @@ typedef struct {
 
 typedef struct {
   int64_t beat1;
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
   int decision;
   ptm_ref_rx_t rx;
   int64_t log_first;
@@ -1148,9 +1149,10 @@ static void rx_decided(ptm_ref_t *ref, int64_t edge) {
 static void rx_nak_flit(ptm_ref_t *ref, int done, int64_t cycle, int unloaded);
 static void rx_clear(ptm_ref_t *ref, int counter, int64_t cycle);
 
-/* fdi_pl_state_sts shows Reset in the cycle that ends at this edge. A flit whose beat 1 was
-   sampled at one of the two edges before is dropped with no count and no effect. */
-static void rx_take_back(ptm_ref_t *ref, int64_t edge) {
+/* A flit whose beat 1 was sampled at this edge or one of the two before loses its counts and
+   effects. When fdi_pl_state_sts shows Reset in the cycle that ends at this edge, that drops it
+   and its DLLP (drop 1); a flit that is only decided again keeps its DLLP (drop 0). */
+static void rx_take_back(ptm_ref_t *ref, int64_t edge, int drop) {
   ptm_ref_undecided_t *flit = &ref->undecided;
   ptm_ref_rx_t *rx = &ref->rx;
   ptm_ref_log_t *log = &ref->log;
@@ -1183,7 +1185,7 @@ static void rx_take_back(ptm_ref_t *ref, int64_t edge) {
   memmove(log->entries + flit->log_first, log->entries + flit->log_end,
           (size_t)(log->count - flit->log_end) * sizeof *log->entries);
   log->count -= flit->log_end - flit->log_first;
-  if (flit->dllp_slot >= 0) {
+  if (drop && flit->dllp_slot >= 0) {
     ptm_ref_entry_t *entry = &ref->slots[flit->dllp_slot].entries[flit->dllp_entry];
     if (!flit->dllp_arrived && entry->arrived) ref->stats[PTM_REF_STAT_DLLP_ARRIVED]--;
     entry->arrived = flit->dllp_arrived;
@@ -1193,13 +1195,37 @@ static void rx_take_back(ptm_ref_t *ref, int64_t edge) {
   if (flit->decision == PTM_REF_RX_ACCEPT && link) link->accepted--;
 }
 
+static int rx_arrive(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle);
+
 void ptm_ref_rx_state(void *handle, int state, int64_t cycle) {
   ptm_ref_t *ref = (ptm_ref_t *)handle;
+  ptm_ref_undecided_t *flit = &ref->undecided;
   if (state == PTM_LINK_ERROR) state = PTM_LINK_RESET;
-  if (state == PTM_LINK_RESET)
-    rx_take_back(ref, cycle);
-  else
+  if (state == PTM_LINK_RESET) {
+    rx_take_back(ref, cycle, 1);
+  } else if (flit->beat1 >= 0 && flit->beat1 >= cycle - 2 &&
+             (state == PTM_LINK_ACTIVE) != (ref->rx.state == PTM_LINK_ACTIVE)) {
+    /* A flit whose beat 1 was sampled at one of the two edges before is decided in a cycle of
+       the new state, where the Nak state is closed outside Active and a Nak is scheduled only in
+       Active. It is taken back and decided again after the change. */
+    uint8_t bytes[PTM_REF_FLIT_BYTES];
+    int64_t beat1 = flit->beat1;
+    int dllp_slot = flit->dllp_slot;
+    int64_t dllp_entry = flit->dllp_entry;
+    int dllp_arrived = flit->dllp_arrived;
+    int dllp_session = flit->dllp_session;
+    memcpy(bytes, flit->bytes, sizeof bytes);
+    rx_take_back(ref, cycle, 0);
+    rx_state(ref, state, cycle);
+    rx_arrive(ref, bytes, beat1);
+    flit->dllp_slot = dllp_slot;
+    flit->dllp_entry = dllp_entry;
+    flit->dllp_arrived = dllp_arrived;
+    flit->dllp_session = dllp_session;
+    return;
+  } else {
     rx_decided(ref, cycle);
+  }
   if (state != ref->rx.state) rx_note(ref, RX_CALL_STATE, cycle, state, 0);
   rx_state(ref, state, cycle);
 }
@@ -1271,16 +1297,15 @@ static int rx_decide(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle) {
   return PTM_REF_RX_KIND_RSVD;
 }
 
-int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle) {
-  ptm_ref_t *ref = (ptm_ref_t *)handle;
+/* Decides a flit whose beat 1 was sampled at this edge, with the receive state of the edge. */
+static int rx_arrive(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle) {
   ptm_ref_undecided_t *flit = &ref->undecided;
   ptm_ref_session_t *link = session(ref, ref->rx_session);
-  uint8_t bytes[PTM_REF_FLIT_BYTES];
-  unpack(words, bytes);
   rx_decided(ref, cycle);
   rx_settle(&ref->rx, cycle);
 
   flit->beat1 = cycle;
+  memcpy(flit->bytes, bytes, sizeof flit->bytes);
   flit->rx = ref->rx;
   flit->log_first = ref->log.count;
   flit->dllp_slot = -1;
@@ -1294,6 +1319,12 @@ int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle)
     link->accept_beat1[link->accepted++] = cycle;
   }
   return flit->decision;
+}
+
+int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle) {
+  uint8_t bytes[PTM_REF_FLIT_BYTES];
+  unpack(words, bytes);
+  return rx_arrive((ptm_ref_t *)handle, bytes, cycle);
 }
 
 /* A Nak flit of the far adapter shows on its RDI output (done 0) or leaves it (done 1). Beat 0
