@@ -188,8 +188,11 @@ Verification
   They are tested in the retry unit tests and in ``timers_zero``.
 * The top-level ``timers`` and ``timers_zero`` tests check each timer to the
   edge at the ports, but in directed cases on an idle link, one lost flit or
-  ack at a time. The other top-level tests predict Nak retries (below) but
-  not ``fdi_pl_nio_req`` or ``rdi_lp_state_req``. The unit tests check the
+  ack at a time. ``retry_run_good_flit`` checks the receive Nak retry run to
+  the edge while CRC-good flits still arrive, with a retry request on the
+  decision edge of one of them and between two. The other top-level tests
+  predict Nak retries (below) but not ``fdi_pl_nio_req`` or
+  ``rdi_lp_state_req``. The unit tests check the
   timers to the cycle in every test of both benches.
 * Nak retries are predicted from the start edge of each Nak flit, which is
   its commit point minus three on an unloaded transmit path, and

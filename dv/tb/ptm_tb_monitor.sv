@@ -171,6 +171,7 @@ module ptm_tb_monitor
       return;
     end
     crc_good_seen[SIDE]++;
+    if (good_arrival_on[SIDE]) good_arrival[SIDE].push_back(cycle);
     if (flit[1:0] == KIND_PAYLOAD) begin
       int seq = flit[8*SEQ_BYTE+:8];
       logic [7:0] ahead = 8'(seq) - 8'(ptm_ref_stat(model[FAR], STAT_RX_NEXT));

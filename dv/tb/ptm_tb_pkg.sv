@@ -246,6 +246,10 @@ package ptm_tb_pkg;
   // per side: the edge that sampled beat 1 of every CRC-good Nak flit on rdi_pl_data
   longint nak_arrival[2][$];
 
+  // per side, while good_arrival_on: the same edge for every CRC-good flit of any kind
+  bit good_arrival_on[2];
+  longint good_arrival[2][$];
+
   function automatic void tb_error(string text);
     errors++;
     $error("cycle %0d: %s", cycle, text);

@@ -253,6 +253,85 @@
     apb_write(REG_NAK_RETRY, NAK_RETRY_RESET, SIDE_A);
   endtask
 
+  // B's Nak retry run while A's flits still arrive. A's first flit is lost and B's Naks never
+  // reach A, so A's other flits are all CRC-good at B and none of them closes B's episode. On
+  // B's idle transmit path each retry request falls at edge N + NAK_RETRY - 3, N being the commit
+  // point of the flit carrying the Nak before it. The run counts the requests since the decision
+  // edge (beat 1's edge plus two) of the last CRC-good flit, a request at that edge counting as
+  // the first, and B asks for a Retrain from the edge after the request that brings it to
+  // NAK_RUN. The case is built for B's first retry request to fall on a decision edge or not
+  // (meet), and for the Retrain to come with a given retry request (request); the task checks
+  // both from what it saw at the ports before it checks the Retrain's edge.
+  task automatic check_retry_run_good_flit(input int period, input int run, input int flits,
+                                           input bit meet, input int request);
+    int requests = retrain_requests[SIDE_B];
+    int retrains = phy_retrains;
+    int unsigned counted_before;
+    int unsigned counted;
+    int waited = 0;
+    int count = 0;
+    int next_good = 0;
+    int reached = 0;
+    bit met = 1'b0;
+    longint request_edge;
+    longint expected = -1;
+    string name = $sformatf("NAK_RETRY %0d, NAK_RUN %0d, %0d flits from A", period, run, flits);
+    apb_write(REG_NAK_RETRY, period, SIDE_B);
+    apb_write(REG_NAK_RUN, run, SIDE_B);
+    apb_write(REG_REPLAY_TIMEOUT, 8000, SIDE_A);
+    apb_write(REG_NAK_RETRY, 0, SIDE_A);
+    read_counter(SIDE_B, CNT_RETRAIN_RX, counted_before);
+    nak_start[SIDE_B].delete();
+    good_arrival[SIDE_B].delete();
+    good_arrival_on[SIDE_B] = 1'b1;
+    blackout[SIDE_B] = 1'b1;
+    hit_kind[SIDE_A] = HIT_PAYLOAD;
+    hit_fault[SIDE_A] = FAULT_CORRUPT;
+    hit_count[SIDE_A] = 1;
+    flits_left[SIDE_A] = flits;
+    while (retrain_requests[SIDE_B] == requests && waited++ < (run + 2) * (period + 200))
+      @(posedge clk);
+    blackout[SIDE_B] = 1'b0;
+    good_arrival_on[SIDE_B] = 1'b0;
+    hit_kind[SIDE_A] = HIT_NONE;
+    if (retrain_requests[SIDE_B] == requests) begin
+      tb_error($sformatf("%s: B did not ask for a Retrain after %0d Naks", name,
+                         nak_start[SIDE_B].size()));
+    end else begin
+      for (int i = 0; i < nak_start[SIDE_B].size() && expected < 0; i++) begin
+        bit decided_here = 1'b0;
+        request_edge = nak_start[SIDE_B][i] - 1 + period - 3;
+        while (next_good < good_arrival[SIDE_B].size() &&
+               good_arrival[SIDE_B][next_good] + 2 <= request_edge) begin
+          count = 0;
+          decided_here = good_arrival[SIDE_B][next_good] + 2 == request_edge;
+          next_good++;
+        end
+        if (i == 0) met = decided_here;
+        count++;
+        $display("%s: retry request %0d at edge %0d, run %0d%s", name, i + 1, request_edge,
+                 count, decided_here ? ", a CRC-good flit decided at the same edge" : "");
+        if (count >= run) begin
+          expected = request_edge + 1;
+          reached = i + 1;
+        end
+      end
+      if (met != meet || reached != request)
+        tb_error($sformatf("%s: the case was not made (first request %s, Retrain at request %0d)",
+                           name, met ? "on a decision edge" : "off them", reached));
+      else expect_edge($sformatf("%s: B's Retrain request", name),
+                       retrain_request_edge[SIDE_B], expected);
+    end
+    wait_for(COUNT_RETRAINS, SIDE_A, retrains + 1, 1000, "the Retrain");
+    quiet_link();
+    read_counter(SIDE_B, CNT_RETRAIN_RX, counted);
+    if (counted != counted_before + 1)
+      tb_error($sformatf("CNT_RETRAIN_RX rose by %0d, expected 1", counted - counted_before));
+    apb_write(REG_NAK_RUN, NAK_RUN_RESET, SIDE_B);
+    apb_write(REG_NAK_RETRY, NAK_RETRY_RESET);
+    apb_write(REG_REPLAY_TIMEOUT, REPLAY_TIMEOUT_RESET, SIDE_A);
+  endtask
+
   // A's Nak run reaches NAK_RUN through timeouts: Retrain from edge Z - 3 of the last one.
   task automatic check_timeout_run_retrain(input int timeout, input int run);
     int requests = retrain_requests[SIDE_A];
@@ -455,6 +534,21 @@
     check_retry_run_retrain(100, 1);
     check_timeout_run_retrain(100, 1);
     check_nak_run_retrain(1);
+    send(100, 100);
+    wait_drained();
+    final_checks(1'b0);
+    print_counters();
+  endtask
+
+  // A Nak retry request at the decision edge of a CRC-good flit is the first of its run. NAK_RETRY
+  // 41 puts B's first retry request on a decision edge of A's back-to-back flits and 40 puts it
+  // between two. With NAK_RUN 1 that request asks for a Retrain. With NAK_RUN 2 and 22 flits
+  // from A, the last of them is decided at that request's edge and the next request asks.
+  task automatic test_retry_run_good_flit();
+    timers_bring_up();
+    check_retry_run_good_flit(41, 1, 40, 1'b1, 1);
+    check_retry_run_good_flit(40, 1, 40, 1'b0, 1);
+    check_retry_run_good_flit(41, 2, 22, 1'b1, 2);
     send(100, 100);
     wait_drained();
     final_checks(1'b0);

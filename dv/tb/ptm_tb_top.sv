@@ -1498,6 +1498,7 @@ module ptm_tb_top
       "mode_switch": test_mode_switch();
       "timers": test_timers();
       "timers_zero": test_timers_zero();
+      "retry_run_good_flit": test_retry_run_good_flit();
       "stress", "stress_w32": test_stress();
       "bad_seq_window":
       test_bad_rx(SIDE_A, HIT_PAYLOAD, FAULT_SEQ_AHEAD, CNT_RX_OUT_OF_WINDOW, ERR_RX_OUT_OF_WINDOW);
