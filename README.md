@@ -202,7 +202,7 @@ test plan with its cover points in `doc/test_plan.rst` and the open points in
 | Cover points of the test plan | every row hit by the tests it names | the adapter's 98 rows, all hit by the tests they name; 173 cover properties of both blocks, all hit | `make coverage` |
 | Replay ordering at 4 entries and 3-bit sequences | proved | proved unbounded (abc pdr) | `make formal` |
 | Link protocol and transmit pipeline models | no error, each under five minutes | no error: 5,481,013 and 411,699 states, 113 s and 167 s on a machine busy with other runs | `make model` |
-| Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 caught, 1 waived with its reason | `make mutants` |
+| Planted one-line faults (deliberate test bugs on copies of the RTL) | 30 caught, at most two waived | 29 of the 30 drawn caught, 1 waived with its reason; the one placed by hand on the receive Nak retry run (m97) caught | `make mutants` |
 | Full adapter synthesized for the ASAP7 slow corner | 2.78 ns | 102,151 cells (25,058 registers, 8 macros), met with 135 ps to spare by synthesis's layout estimate (the reset is timed from the clock tree on) | `make synth` |
 | Layout of the whole adapter: cells and area | hold buffers a few percent of the cells; core at most 75% full after repair | 116,723 standard cells, 3,702 of them (3.2%) hold buffers (tap and fill cells not counted), and 8 macros, 29,341 µm² of cells, taps and macros in a 39,855 µm² core, 73.6% utilization | `make pnr` |
 | Layout: worst setup slack after routing, slow (WC) and fast (BC) corner, every input driven through a BUFx2 and every output loaded with 4 fF | no negative slack at 2.78 ns | WC 558.4 ps, BC 661.7 ps | `make pnr` |
