@@ -449,8 +449,9 @@ specification with four flags on d (zero, 0 to 63, behind by 1 to 64, and
 255). ``nak_pending`` marks an open Nak episode and ``nak_req`` the request to
 the retry unit, which puts the Nak into the next flit it starts. After the
 Nak goes out the Nak retry timer runs, and each expiry requests the Nak
-again and counts toward the receive-side run. That run clears on every
-CRC-good flit and asks for a Retrain when it reaches ``NAK_RUN``. Nak state,
+again and counts toward the receive-side run. That run restarts at the
+decision edge of every CRC-good flit, where a retry request counts as the
+first, and asks for a Retrain when it reaches ``NAK_RUN``. Nak state,
 the timer and the run are all cleared while the link is not Active.
 
 The retry timer starts from ``ack.nak_sent``, which the retry unit raises in

@@ -192,8 +192,8 @@ Verification
   the edge while CRC-good flits still arrive, with a retry request on the
   decision edge of one of them and between two. The other top-level tests
   predict Nak retries (below) but not ``fdi_pl_nio_req`` or
-  ``rdi_lp_state_req``. The unit tests check the
-  timers to the cycle in every test of both benches.
+  ``rdi_lp_state_req``. The unit tests check the timers to the cycle in
+  every test of both benches.
 * Nak retries are predicted from the start edge of each Nak flit, which is
   its commit point minus three on an unloaded transmit path, and
   ``CNT_RX_NAK_RETRY`` is checked exactly there. On a loaded path the
@@ -215,10 +215,11 @@ Verification
   decision edge. A flit whose beat 1 was sampled at one of the two edges
   before ``fdi_pl_state_sts`` changes between Active and Retrain is taken
   back and decided again after the change. ``retry_run_good_flit`` makes
-  this case for a flit ahead of the expected one that is decided in the
-  first Retrain cycle and so counts as a sequence gap. No test aims at a
-  CRC-bad or out-of-window flit there, or at a flit decided in the first
-  Active cycle after Retrain.
+  this case twice, for flits ahead of the expected one that are decided at
+  the end of the first and of the second Retrain cycle, so they count as
+  sequence gaps. ``nak_run_retrain`` and ``irq_classes`` also meet it for
+  CRC-bad flits. No test aims at an out-of-window flit there, or at a flit
+  decided in the first two Active cycles after Retrain.
 * ACK_SEQ on the wire is checked at the ports rather than predicted. It must
   never step back and must stay within 64 flits behind and 4 ahead of the
   flits delivered.

@@ -315,7 +315,8 @@ code, are the bad messages of AB10 and AB11.
      - Nak run or Nak retry run reaches ``NAK_RUN``, so the adapter requests
        Retrain
      - ``ptm_tb_top.u_cover.retrain_request``
-     - ``nak_run_retrain``, ``nop_only_retrain``, ``irq_classes``
+     - ``nak_run_retrain``, ``nop_only_retrain``, ``irq_classes``,
+       ``retry_run_good_flit``
    * - B11
      - Unclassified DLLP on ``fdi_lp_dllp``
      - ``ptm_tb_top.u_cover.lp_dllp_unclassified``
@@ -1001,7 +1002,7 @@ timer, Nak-run and meeting logic of ``ptm_retry``. These are deliberate test
 bugs. Each was applied to a copy of the RTL with the mutant runner
 (``make mutants`` given a table of its own, ``MUTANT_TABLE``) at the time of
 writing, and each test in the last column was run against it at seed 1 and
-failed. They are not part of the drawn mutant table that ``make mutants``
+failed. They are not part of the mutant table that ``make mutants``
 runs by default. The old and new texts show the changed part of the line.
 
 .. list-table::

@@ -172,7 +172,8 @@ typedef struct {
 
 /* A flit taken on RDI whose decision edge has not passed. If fdi_pl_state_sts shows Reset first,
    the flit must leave no trace, so we keep the receive state from just before it and the calls
-   made since, and make them again without it. */
+   made since, and make them again without it. A change between Active and Retrain makes us
+   decide it again from its kept bytes. */
 #define PTM_REF_RX_CALLS 32
 
 enum { RX_CALL_STATE, RX_CALL_NAK_FLIT, RX_CALL_NAK_RETRY, RX_CALL_CLEAR, RX_CALL_SETTLE };
@@ -1149,9 +1150,9 @@ static void rx_decided(ptm_ref_t *ref, int64_t edge) {
 static void rx_nak_flit(ptm_ref_t *ref, int done, int64_t cycle, int unloaded);
 static void rx_clear(ptm_ref_t *ref, int counter, int64_t cycle);
 
-/* A flit whose beat 1 was sampled at this edge or one of the two before loses its counts and
-   effects. When fdi_pl_state_sts shows Reset in the cycle that ends at this edge, that drops it
-   and its DLLP (drop 1); a flit that is only decided again keeps its DLLP (drop 0). */
+/* A flit whose beat 1 was sampled at one of the two edges before this one loses its counts and
+   effects. With drop set, as when fdi_pl_state_sts shows Reset in the cycle that ends at this
+   edge, its DLLP goes too. A flit that is only decided again keeps it. */
 static void rx_take_back(ptm_ref_t *ref, int64_t edge, int drop) {
   ptm_ref_undecided_t *flit = &ref->undecided;
   ptm_ref_rx_t *rx = &ref->rx;
@@ -1297,7 +1298,7 @@ static int rx_decide(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle) {
   return PTM_REF_RX_KIND_RSVD;
 }
 
-/* Decides a flit whose beat 1 was sampled at this edge, with the receive state of the edge. */
+/* Decides a flit whose beat 1 was sampled at this edge, with the receive state as it now stands. */
 static int rx_arrive(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle) {
   ptm_ref_undecided_t *flit = &ref->undecided;
   ptm_ref_session_t *link = session(ref, ref->rx_session);
