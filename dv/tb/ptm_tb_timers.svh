@@ -254,7 +254,10 @@
   endtask
 
   // B's Nak retry run while A's flits still arrive. A's first flit is lost and B's Naks never
-  // reach A, so A's other flits are all CRC-good at B and none of them closes B's episode. On
+  // reach A, so A's other flits are all CRC-good at B and none of them closes B's episode. A
+  // answers B's corrupted flits with one Nak of its own, on a NOP flit once its payload flits
+  // are gone, and that NOP flit is corrupted too. A CRC-good one would restart B's run about a
+  // round trip after B's first Nak, which lands between two retry requests at some RTTs. On
   // B's idle transmit path each retry request falls at edge N + NAK_RETRY - 3, N being the commit
   // point of the flit carrying the Nak before it. The run counts the requests since the decision
   // edge (beat 1's edge plus two) of the last CRC-good flit, a request at that edge counting as
@@ -289,11 +292,17 @@
     hit_fault[SIDE_A] = FAULT_CORRUPT;
     hit_count[SIDE_A] = 1;
     flits_left[SIDE_A] = flits;
-    while (retrain_requests[SIDE_B] == requests && waited++ < (run + 2) * (period + 200))
+    while (retrain_requests[SIDE_B] == requests && waited++ < (run + 2) * (period + 200)) begin
+      if (hit_kind[SIDE_A] == HIT_PAYLOAD && hit_count[SIDE_A] == 0) begin
+        hit_kind[SIDE_A] = HIT_NOP;
+        hit_count[SIDE_A] = flits;
+      end
       @(posedge clk);
+    end
     blackout[SIDE_B] = 1'b0;
     good_arrival_on[SIDE_B] = 1'b0;
     hit_kind[SIDE_A] = HIT_NONE;
+    hit_count[SIDE_A] = 0;
     if (retrain_requests[SIDE_B] == requests) begin
       tb_error($sformatf("%s: B did not ask for a Retrain after %0d Naks", name,
                          nak_start[SIDE_B].size()));
@@ -543,12 +552,15 @@
   // A Nak retry request at the decision edge of a CRC-good flit is the first of its run. NAK_RETRY
   // 41 puts B's first retry request on a decision edge of A's back-to-back flits and 40 puts it
   // between two. With NAK_RUN 1 that request asks for a Retrain. With NAK_RUN 2 and 22 flits
-  // from A, the last of them is decided at that request's edge and the next request asks.
+  // from A, the last of them is decided at that request's edge and the next request asks. With
+  // NAK_RETRY 40 instead, the last flit is decided one edge after the first request and starts
+  // the run again, so the third request asks.
   task automatic test_retry_run_good_flit();
     timers_bring_up();
     check_retry_run_good_flit(41, 1, 40, 1'b1, 1);
     check_retry_run_good_flit(40, 1, 40, 1'b0, 1);
     check_retry_run_good_flit(41, 2, 22, 1'b1, 2);
+    check_retry_run_good_flit(40, 2, 22, 1'b0, 3);
     send(100, 100);
     wait_drained();
     final_checks(1'b0);
