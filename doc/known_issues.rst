@@ -191,7 +191,7 @@ Verification
   ack at a time. ``retry_run_good_flit`` checks the receive Nak retry run to
   the edge while CRC-good flits still arrive, with a retry request on the
   decision edge of one of them, between two, and one edge before the last
-  one, which starts the run again. The other top-level tests
+  of them, whose decision starts the run again. The other top-level tests
   predict Nak retries (below) but not ``fdi_pl_nio_req`` or
   ``rdi_lp_state_req``. The unit tests check the timers to the cycle in
   every test of both benches.

@@ -254,17 +254,11 @@
   endtask
 
   // B's Nak retry run while A's flits still arrive. A's first flit is lost and B's Naks never
-  // reach A, so A's other flits are all CRC-good at B and none of them closes B's episode. A
-  // answers B's corrupted flits with one Nak of its own, on a NOP flit once its payload flits
-  // are gone, and that NOP flit is corrupted too. A CRC-good one would restart B's run about a
-  // round trip after B's first Nak, which lands between two retry requests at some RTTs. On
-  // B's idle transmit path each retry request falls at edge N + NAK_RETRY - 3, N being the commit
-  // point of the flit carrying the Nak before it. The run counts the requests since the decision
-  // edge (beat 1's edge plus two) of the last CRC-good flit, a request at that edge counting as
-  // the first, and B asks for a Retrain from the edge after the request that brings it to
-  // NAK_RUN. The case is built for B's first retry request to fall on a decision edge or not
-  // (meet), and for the Retrain to come with a given retry request (request); the task checks
-  // both from what it saw at the ports before it checks the Retrain's edge.
+  // reach A, so A's later flits are all CRC-good at B and none closes B's episode. A answers B's
+  // corrupted flits with a Nak on a NOP flit, which we corrupt too, because arriving CRC-good it
+  // would restart B's run at a point that depends on RTT. The task works out from the ports
+  // whether B's first retry request met a decision edge (meet) and which request reached
+  // NAK_RUN (request), and only then checks the Retrain's edge.
   task automatic check_retry_run_good_flit(input int period, input int run, input int flits,
                                            input bit meet, input int request);
     int requests = retrain_requests[SIDE_B];
@@ -279,11 +273,14 @@
     longint request_edge;
     longint expected = -1;
     string name = $sformatf("NAK_RETRY %0d, NAK_RUN %0d, %0d flits from A", period, run, flits);
+
     apb_write(REG_NAK_RETRY, period, SIDE_B);
     apb_write(REG_NAK_RUN, run, SIDE_B);
     apb_write(REG_REPLAY_TIMEOUT, 8000, SIDE_A);
     apb_write(REG_NAK_RETRY, 0, SIDE_A);
     read_counter(SIDE_B, CNT_RETRAIN_RX, counted_before);
+
+    // one lost payload flit, then A's flits and B's Naks
     nak_start[SIDE_B].delete();
     good_arrival[SIDE_B].delete();
     good_arrival_on[SIDE_B] = 1'b1;
@@ -303,6 +300,8 @@
     good_arrival_on[SIDE_B] = 1'b0;
     hit_kind[SIDE_A] = HIT_NONE;
     hit_count[SIDE_A] = 0;
+
+    // retry requests at N + NAK_RETRY - 3, the run restarting at each decision edge
     if (retrain_requests[SIDE_B] == requests) begin
       tb_error($sformatf("%s: B did not ask for a Retrain after %0d Naks", name,
                          nak_start[SIDE_B].size()));
@@ -331,6 +330,7 @@
       else expect_edge($sformatf("%s: B's Retrain request", name),
                        retrain_request_edge[SIDE_B], expected);
     end
+
     wait_for(COUNT_RETRAINS, SIDE_A, retrains + 1, 1000, "the Retrain");
     quiet_link();
     read_counter(SIDE_B, CNT_RETRAIN_RX, counted);
