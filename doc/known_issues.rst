@@ -219,8 +219,13 @@ Verification
   this case twice, for flits ahead of the expected one that are decided at
   the end of the first and of the second Retrain cycle, so they count as
   sequence gaps. ``nak_run_retrain`` and ``irq_classes`` also meet it for
-  CRC-bad flits. No test aims at an out-of-window flit there, or at a flit
-  decided in the first two Active cycles after Retrain.
+  CRC-bad flits. No test aims at an out-of-window flit there. A flit
+  decided in the first two Active cycles after Retrain is not made at all,
+  because the channel model empties its lines when its Retrain ends, before
+  the adapter shows Active. The ack fields of a flit that is taken back are
+  not taken out of the model's log checks, so a flit decided again has them
+  checked twice. That can only turn an expected ``ERR_LOG`` entry for a bad
+  ack into an allowed one.
 * ACK_SEQ on the wire is checked at the ports rather than predicted. It must
   never step back and must stay within 64 flits behind and 4 ahead of the
   flits delivered.

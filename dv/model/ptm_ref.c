@@ -176,7 +176,7 @@ typedef struct {
    decide it again from its kept bytes. */
 #define PTM_REF_RX_CALLS 32
 
-enum { RX_CALL_STATE, RX_CALL_NAK_FLIT, RX_CALL_NAK_RETRY, RX_CALL_CLEAR, RX_CALL_SETTLE };
+enum { RX_CALL_NAK_FLIT, RX_CALL_NAK_RETRY, RX_CALL_CLEAR, RX_CALL_SETTLE };
 
 typedef struct {
   int kind;
@@ -1174,7 +1174,6 @@ static void rx_take_back(ptm_ref_t *ref, int64_t edge, int drop) {
   for (int i = 0; i < flit->call_count; i++) {
     const ptm_ref_rx_call_t *call = &flit->calls[i];
     switch (call->kind) {
-      case RX_CALL_STATE: rx_state(ref, call->first, call->cycle); break;
       case RX_CALL_NAK_FLIT: rx_nak_flit(ref, call->first, call->cycle, call->second); break;
       case RX_CALL_NAK_RETRY: rx->nak_period = call->first; break;
       case RX_CALL_CLEAR: rx_clear(ref, call->first, call->cycle); break;
@@ -1227,7 +1226,6 @@ void ptm_ref_rx_state(void *handle, int state, int64_t cycle) {
   } else {
     rx_decided(ref, cycle);
   }
-  if (state != ref->rx.state) rx_note(ref, RX_CALL_STATE, cycle, state, 0);
   rx_state(ref, state, cycle);
 }
 
