@@ -191,10 +191,35 @@ Verification
   ack at a time. ``retry_run_good_flit`` checks the receive Nak retry run to
   the edge while CRC-good flits still arrive, with a retry request on the
   decision edge of one of them, between two, and one edge before the last
-  of them, whose decision starts the run again. The other top-level tests
+  of them, whose decision starts the run again, and with a lone flit
+  decided at the second request's edge. The other top-level tests
   predict Nak retries (below) but not ``fdi_pl_nio_req`` or
   ``rdi_lp_state_req``. The unit tests check the timers to the cycle in
   every test of both benches.
+* One-line faults in the receive Nak retry timer and run, planted by hand
+  outside the mutant table, were run against every top-level test at seed
+  1. ``retry_run_good_flit`` catches the three that change the run at a
+  CRC-good flit's decision edge. Five were judged equivalent, because the
+  retry timer runs exactly while an episode is open and its Nak has left (a
+  property proved on the unit with SymbiYosys), which makes the terms they
+  change redundant. For two of the five the judgement rests on that argument
+  alone, since an equivalence run did not finish. Six more pass every test
+  although the ports can show them, each in a case that no test makes: a
+  retry request at the edge where an accepted flit closes the episode or at
+  the end of the first cycle outside Active, retry requests before the first
+  CRC-good flit after link-up, further retry requests while the physical
+  layer still reports Active after the adapter's own Retrain request, and a
+  nonzero ``NAK_RUN`` written after more than 255 retry requests made with
+  ``NAK_RUN`` = 0. One more, the retry timer's stop at its top value,
+  shows only after more than 65,535 cycles with ``NAK_RETRY`` = 0 and a
+  later nonzero write, where the specification does not say whether the
+  write applies to the stopped timer.
+* Probe runs outside the suite found the receive model and the design apart
+  at ``NAK_RETRY`` = 1, where the model counts fewer retries, and after
+  ``NAK_RETRY`` is written from 0 to a nonzero value during an open Nak
+  episode, where the model expects no retry and the design makes one. Which
+  side the specification supports is not settled, and no test of the suite
+  makes these cases.
 * Nak retries are predicted from the start edge of each Nak flit, which is
   its commit point minus three on an unloaded transmit path, and
   ``CNT_RX_NAK_RETRY`` is checked exactly there. On a loaded path the

@@ -256,11 +256,14 @@
   // B's Nak retry run while A's flits still arrive. A's first flit is lost and B's Naks never
   // reach A, so A's later flits are all CRC-good at B and none closes B's episode. A answers B's
   // corrupted flits with a Nak on a NOP flit, which we corrupt too, because arriving CRC-good it
-  // would restart B's run at a point that depends on RTT. The task works out from the ports
-  // whether B's first retry request met a decision edge (meet) and which request reached
-  // NAK_RUN (request), and only then checks the Retrain's edge.
+  // would restart B's run at a point that depends on RTT. With late set, A sends one more flit
+  // once B's first Nak has left, timed by the lost flit's latency to be decided at B's second
+  // retry request. The task works out from the ports which retry request first met a decision
+  // edge (meet, 0 for none) and which one reached NAK_RUN (request), and only then checks the
+  // Retrain's edge.
   task automatic check_retry_run_good_flit(input int period, input int run, input int flits,
-                                           input bit meet, input int request);
+                                           input int meet, input int request,
+                                           input bit late = 1'b0);
     int requests = retrain_requests[SIDE_B];
     int retrains = phy_retrains;
     int unsigned counted_before;
@@ -269,10 +272,15 @@
     int count = 0;
     int next_good = 0;
     int reached = 0;
-    bit met = 1'b0;
+    int met = 0;
+    int bad_before = crc_bad_seen[SIDE_B];
+    bit late_sent = 1'b0;
+    longint sent_edge;
+    longint lost_arrival = -1;
     longint request_edge;
     longint expected = -1;
-    string name = $sformatf("NAK_RETRY %0d, NAK_RUN %0d, %0d flits from A", period, run, flits);
+    string name = $sformatf("NAK_RETRY %0d, NAK_RUN %0d, A's flits %0d%s", period, run, flits,
+                            late ? " and one late" : "");
 
     apb_write(REG_NAK_RETRY, period, SIDE_B);
     apb_write(REG_NAK_RUN, run, SIDE_B);
@@ -289,10 +297,20 @@
     hit_fault[SIDE_A] = FAULT_CORRUPT;
     hit_count[SIDE_A] = 1;
     flits_left[SIDE_A] = flits;
+    sent_edge = cycle;
     while (retrain_requests[SIDE_B] == requests && waited++ < (run + 2) * (period + 200)) begin
       if (hit_kind[SIDE_A] == HIT_PAYLOAD && hit_count[SIDE_A] == 0) begin
         hit_kind[SIDE_A] = HIT_NOP;
-        hit_count[SIDE_A] = flits;
+        hit_count[SIDE_A] = 64;
+      end
+      if (lost_arrival < 0 && crc_bad_seen[SIDE_B] != bad_before)
+        lost_arrival = crc_bad_last[SIDE_B];
+
+      // decided at N + 2 * NAK_RETRY - 2, the edge of the second request
+      if (late && !late_sent && lost_arrival >= 0 && nak_start[SIDE_B].size() > 0 &&
+          cycle >= nak_start[SIDE_B][0] - 1 + 2 * period - 4 - (lost_arrival - sent_edge)) begin
+        flits_left[SIDE_A] = 1;
+        late_sent = 1'b1;
       end
       @(posedge clk);
     end
@@ -315,7 +333,7 @@
           decided_here = good_arrival[SIDE_B][next_good] + 2 == request_edge;
           next_good++;
         end
-        if (i == 0) met = decided_here;
+        if (met == 0 && decided_here) met = i + 1;
         count++;
         $display("%s: retry request %0d at edge %0d, run %0d%s", name, i + 1, request_edge,
                  count, decided_here ? ", a CRC-good flit decided at the same edge" : "");
@@ -324,9 +342,12 @@
           reached = i + 1;
         end
       end
-      if (met != meet || reached != request)
-        tb_error($sformatf("%s: the case was not made (first request %s, Retrain at request %0d)",
-                           name, met ? "on a decision edge" : "off them", reached));
+      if (expected < 0)
+        tb_error($sformatf("%s: B asked for a Retrain at edge %0d, before its run reached NAK_RUN",
+                           name, retrain_request_edge[SIDE_B]));
+      else if (met != meet || reached != request)
+        tb_error($sformatf("%s: the case was not made (request %0d on a decision edge, %0d %s)",
+                           name, met, reached, "at NAK_RUN"));
       else expect_edge($sformatf("%s: B's Retrain request", name),
                        retrain_request_edge[SIDE_B], expected);
     end
@@ -554,13 +575,15 @@
   // between two. With NAK_RUN 1 that request asks for a Retrain. With NAK_RUN 2 and 22 flits
   // from A, the last of them is decided at that request's edge and the next request asks. With
   // NAK_RETRY 40 instead, the last flit is decided one edge after the first request and starts
-  // the run again, so the third request asks.
+  // the run again, so the third request asks. A lone flit decided at the second request's edge
+  // makes that request the first of a new run, so with NAK_RUN 2 the third request asks.
   task automatic test_retry_run_good_flit();
     timers_bring_up();
-    check_retry_run_good_flit(41, 1, 40, 1'b1, 1);
-    check_retry_run_good_flit(40, 1, 40, 1'b0, 1);
-    check_retry_run_good_flit(41, 2, 22, 1'b1, 2);
-    check_retry_run_good_flit(40, 2, 22, 1'b0, 3);
+    check_retry_run_good_flit(41, 1, 40, 1, 1);
+    check_retry_run_good_flit(40, 1, 40, 0, 1);
+    check_retry_run_good_flit(41, 2, 22, 1, 2);
+    check_retry_run_good_flit(40, 2, 22, 0, 3);
+    check_retry_run_good_flit(101, 2, 1, 2, 3, 1'b1);
     send(100, 100);
     wait_drained();
     final_checks(1'b0);
