@@ -196,24 +196,25 @@ Verification
   predict Nak retries (below) but not ``fdi_pl_nio_req`` or
   ``rdi_lp_state_req``. The unit tests check the timers to the cycle in
   every test of both benches.
-* One-line faults in the receive Nak retry timer and run, planted by hand
-  outside the mutant table, were run against every top-level test at seed
-  1. ``retry_run_good_flit`` catches the three that change the run at a
-  CRC-good flit's decision edge. Five were judged equivalent, because the
-  retry timer runs exactly while an episode is open and its Nak has left (a
-  property proved on the unit with SymbiYosys), which makes the terms they
-  change redundant. For two of the five the judgement rests on that argument
-  alone, since an equivalence run did not finish. Six more pass every test
-  although the ports can show them, each in a case that no test makes: a
-  retry request at the edge where an accepted flit closes the episode or at
-  the end of the first cycle outside Active, retry requests before the first
-  CRC-good flit after link-up, further retry requests while the physical
-  layer still reports Active after the adapter's own Retrain request, and a
-  nonzero ``NAK_RUN`` written after more than 255 retry requests made with
-  ``NAK_RUN`` = 0. One more, the retry timer's stop at its top value,
-  shows only after more than 65,535 cycles with ``NAK_RETRY`` = 0 and a
-  later nonzero write, where the specification does not say whether the
-  write applies to the stopped timer.
+* Twenty-two one-line faults in the receive Nak retry timer and run, planted
+  by hand outside the mutant table, were run against the top-level tests at
+  seed 1. Ten are caught, three of them by ``retry_run_good_flit``, which
+  catches each fault tried that changes the run at a CRC-good flit's
+  decision edge. Five were judged equivalent, because the retry timer runs
+  exactly while an episode is open and its Nak has left (a property proved
+  on the unit with SymbiYosys), which makes the terms they change redundant.
+  For two of the five the judgement rests on that argument alone, since an
+  equivalence run did not finish. Six more pass every test although the
+  ports can show them, each in a case that no test makes: a retry request at
+  the edge where an accepted flit closes the episode or at the end of the
+  first cycle outside Active, retry requests before the first CRC-good flit
+  after link-up, further retry requests while the physical layer still
+  reports Active after the adapter's own Retrain request, and a nonzero
+  ``NAK_RUN`` written after more than 255 retry requests made with
+  ``NAK_RUN`` = 0. One more, the retry timer's stop at its top value, shows
+  only after more than 65,535 cycles with ``NAK_RETRY`` = 0 and a later
+  nonzero write, where the specification does not say whether the write
+  applies to the stopped timer.
 * Probe runs outside the suite found the receive model and the design apart
   at ``NAK_RETRY`` = 1, where the model counts fewer retries, and after
   ``NAK_RETRY`` is written from 0 to a nonzero value during an open Nak
