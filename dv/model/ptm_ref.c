@@ -1210,18 +1210,10 @@ void ptm_ref_rx_state(void *handle, int state, int64_t cycle) {
        Active. It is taken back and decided again after the change. */
     uint8_t bytes[PTM_REF_FLIT_BYTES];
     int64_t beat1 = flit->beat1;
-    int dllp_slot = flit->dllp_slot;
-    int64_t dllp_entry = flit->dllp_entry;
-    int dllp_arrived = flit->dllp_arrived;
-    int dllp_session = flit->dllp_session;
     memcpy(bytes, flit->bytes, sizeof bytes);
     rx_take_back(ref, cycle, 0);
     rx_state(ref, state, cycle);
     rx_arrive(ref, bytes, beat1);
-    flit->dllp_slot = dllp_slot;
-    flit->dllp_entry = dllp_entry;
-    flit->dllp_arrived = dllp_arrived;
-    flit->dllp_session = dllp_session;
     return;
   } else {
     rx_decided(ref, cycle);
@@ -1307,7 +1299,6 @@ static int rx_arrive(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle) {
   memcpy(flit->bytes, bytes, sizeof flit->bytes);
   flit->rx = ref->rx;
   flit->log_first = ref->log.count;
-  flit->dllp_slot = -1;
   flit->call_count = 0;
   flit->decision = rx_decide(ref, bytes, cycle);
   flit->log_end = ref->log.count;
@@ -1320,10 +1311,13 @@ static int rx_arrive(ptm_ref_t *ref, const uint8_t *bytes, int64_t cycle) {
   return flit->decision;
 }
 
+/* A new flit has no DLLP found yet, while one decided again keeps the DLLP it had. */
 int ptm_ref_rx_arrived(void *handle, const ptm_ref_word_t *words, int64_t cycle) {
+  ptm_ref_t *ref = (ptm_ref_t *)handle;
   uint8_t bytes[PTM_REF_FLIT_BYTES];
   unpack(words, bytes);
-  return rx_arrive((ptm_ref_t *)handle, bytes, cycle);
+  ref->undecided.dllp_slot = -1;
+  return rx_arrive(ref, bytes, cycle);
 }
 
 /* A Nak flit of the far adapter shows on its RDI output (done 0) or leaves it (done 1). Beat 0
